@@ -1,0 +1,122 @@
+Arua-PTV processing
+===================
+
+This page gives the rules that decide every record bit. A model that follows them exactly reproduces the records of the RTL. All arithmetic is on integers, ``>>`` is a floor shift and ``floor`` rounds towards minus infinity. W and H are the width and height committed at the frame's start of frame.
+
+Pixels and column sums
+----------------------
+
+For a raw code ``raw(x, y)`` the pixel value is ``p(x, y) = max(raw - black, 0)``, and the pixel is saturated when ``raw`` is 1023. Pixels outside the frame (x < 0, x >= W, y < 0, y >= H) are 0 and never saturated. For a broken frame, H is the number of kept rows, and the row below the last kept row holds the beats received before the break, with zeros after them (Arua-PTV interface, Sensor stream).
+
+The column sum of cell (x, y) is ``c(x, y) = p(x, y-1) + p(x, y) + p(x, y+1)``, 12 bits.
+
+Scaling by a float factor
+-------------------------
+
+For a factor with mantissa m and exponent e, ``scale(v, f) = floor((8 + m) * v * 2^e / 8)``, computed exactly and saturated at 2^24 - 1. For e >= 3 this is ``((8 + m) * v) << (e - 3)``, and for e < 3 it is ``((8 + m) * v) >> (3 - e)``.
+
+Censored running windows
+------------------------
+
+Detection works row by row, and each row y is treated alone. Let R be the reference window (8 or 16), r = log2(R), G the guard, and ``c[j] = c(j, y)`` for j = 0 to W-1. One pass over j in increasing order gives every cell an accepted value ``a[j]`` and an accepted deviation ``d[j]``. The leading and the lagging half of a test cell are two windows of this same sequence, so one pass serves both.
+
+Prime block
+  ``m0 = (c[0] + ... + c[R-1]) >> r`` and ``dm0 = (|c[0] - m0| + ... + |c[R-1] - m0|) >> r``.
+
+Window sums
+  ``S(j) = a[j-R+1] + ... + a[j]`` and ``D(j) = d[j-R+1] + ... + d[j]``, defined for j >= R-1.
+
+Reference mean
+  Cell j lies in beat ``b = j >> 2``. Its reference end is ``e = 4 (b - L) + 3`` with the lag L = 4 beats. If ``e < R - 1`` the reference is ``(m, dm) = (m0, dm0)``, otherwise it is ``m = S(e) >> r`` and ``dm = D(e) >> r``. Note that the lag is counted in beats of the row, not in clock cycles.
+
+Censoring
+  The pass keeps a run count of consecutive censored cells and a re-prime count, both 0 at the start of each row. For each j in order:
+
+  #. If the re-prime count is above 0, the cell is accepted (``a = c[j]``, ``d = |c[j] - m|``), the re-prime count drops by one and the run count becomes 0.
+  #. Otherwise, if ``c[j] > scale(m, censor)``, the cell is censored (``a = m``, ``d = dm``) and the run count rises by one. When the run count then exceeds 8, the re-prime count becomes R and the run count 0.
+  #. Otherwise the cell is accepted (``a = c[j]``, ``d = |c[j] - m|``) and the run count becomes 0.
+
+A half that meets a wall or glare band therefore censors at most 9 cells in a row and then takes the next R cells as they are, so its mean moves to the new level. The cells of the prime block are censored against their own block mean, so a particle in the first R cells of a row does not raise the threshold.
+
+Threshold
+---------
+
+For test cell x of row y:
+
+- The leading half is valid when ``x + G + R <= W - 1`` and gives ``SL = S(x + G + R)``, ``DL = D(x + G + R)``.
+- The lagging half is valid when ``x - G - R >= 0`` and gives ``SG = S(x - G - 1)``, ``DG = D(x - G - 1)``.
+- Half means are ``mL = SL >> r`` and ``mG = SG >> r``.
+
+With both halves valid, when ``mL > scale(mG, edge)`` or ``mG > scale(mL, edge)`` the cell takes the half whose mean is nearer to ``c(x, y)``: the leading half when ``|c - mL| < |c - mG|``, otherwise the lagging half. That half gives ``bg = m`` and ``mad = D >> r``. Without an edge the halves are averaged: ``bg = (SL + SG) >> (r + 1)`` and ``mad = (DL + DG) >> (r + 1)``. With one half valid, that half alone gives bg and mad. The width is at least 64, so every cell has a valid half.
+
+The cell passes when ``c(x, y) > bg + scale(mad, k)`` and ``p(x, y) >= min_amp``.
+
+Local maximum
+-------------
+
+A cell that passes is a peak when ``p(x, y)`` is greater than each of its neighbours that come earlier in raster order, (x-1, y-1), (x, y-1), (x+1, y-1) and (x-1, y), and at least equal to each of those that come later, (x+1, y), (x-1, y+1), (x, y+1) and (x+1, y+1). Neighbours outside the frame are 0. So exactly one pixel of a plateau wins, and two peaks are never neighbours.
+
+A peak carries x, y, the cross of five pixel values (centre, left, right, up, down), its saturation flag (the centre pixel is saturated) and its border flag (x = 0, x = W-1, y = 0 or y = H-1). Peaks leave in raster order.
+
+Peak FIFO and cap
+-----------------
+
+Peaks enter a FIFO of 640 entries in raster order. A peak that finds 640 or more entries already in the FIFO is dropped and counted as a FIFO drop. Only this outcome depends on timing, and a test that compares records exactly must see no FIFO drop. The first 8,192 peaks of a frame (``MAX_PARTICLES``) that leave the FIFO are fitted and stored, and the later ones are dropped and counted as cap drops.
+
+Fit
+---
+
+Logarithm
+  For a pixel value v, take ``u = max(v, 1)``, ``n = floor(log2 u)`` (0 to 9), ``t = (u << (9 - n)) - 512`` (0 to 511), ``i = t >> 4`` and ``f = t & 15``. With the table ``T[i] = floor(256 log2(1 + i/32) + 0.5)`` for i = 0 to 32, ``L(v) = 256 n + T[i] + (((T[i+1] - T[i]) * f + 8) >> 4)``.
+
+Quotient
+  For a numerator N and a denominator Q, ``qdiv(N, Q)`` is 0 when Q is 0. Otherwise ``q = floor(|N| * 128 / |Q|)``, ``d = (q + 2) >> 2``, d takes the sign of N/Q, and d is clamped to -16 to 16. The result is in 1/32 pixel.
+
+Gaussian fit
+  For the x axis with a, b, c the logarithms of left, centre and right: ``dx = qdiv(a - c, 2 (a - 2b + c))``. The y axis uses up, centre and down the same way.
+
+Fallback
+  A peak that is saturated or on the border uses a three-point centroid on both axes instead, with a, b, c the pixel values themselves: ``dx = qdiv(c - a, a + b + c)``, and likewise for y. Its fallback flag is set.
+
+Position
+  ``X = 32 x + dx`` clamped to 0 to 32 (W - 1), and ``Y = 32 y + dy`` clamped to 0 to 32 (H - 1). The amplitude is the centre pixel value.
+
+Particle store
+--------------
+
+The particles of frame f are indexed 0, 1, 2 and on in the order they are stored. A particle at (X, Y) lies in bin ``(X >> 9, Y >> 9)``, at offsets ``X & 511`` and ``Y & 511``. The frame has ``ceil(W/16)`` bins across and ``ceil(H/16)`` bins down.
+
+The walk order of a frame is bin rows from top to bottom, bins from left to right, and inside a bin from the highest particle index to the lowest.
+
+Radii
+-----
+
+A radius factor with mantissa m and exponent e gives the squared radius ``rsq = floor((8 + m)^2 * 2^(2e + 4))`` in units of (1/32 pixel)^2. Squared distances use the same unit, ``dist2(P, Q) = (Px - Qx)^2 + (Py - Qy)^2``, and a point is within radius r when ``dist2 <= rsq``.
+
+Linking
+-------
+
+Linking k uses frames k, k+1 and k+2 and the LINK values of frame k+2. Each live track has a position p (11.5), a velocity v (signed, 1/32 pixel, saturated to -1023 to 1023 per axis), an age (saturating at 4095), a gap count and an ID. Every particle of a stored frame has a linked bit, clear when stored.
+
+Track search
+  For track t, ``q1 = p + v``. Its candidates are the frame-(k+1) particles c with ``dist2(c, q1) <= r1sq``, of which the ``max_cand`` smallest by (dist2, index) are kept. For each kept candidate, ``q2 = 3c - 2p - v``. If some frame-(k+2) particle lies within r2 of q2, the key is the smallest such dist2. Otherwise the key is ``65536 + dist2(c, q1)``. The ranked list orders the kept candidates by (key, index), and rank 0 is the first.
+
+Claim rounds
+  Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims.
+
+Coast and end
+  In slot order, a live track that holds nothing after round 3 coasts when its gap count is below the gap register: ``p = p + v`` clamped into the frame, gap + 1, age + 1. Otherwise it ends with END reason lost, giving its position and age before the pass, and its slot is freed.
+
+Update and birth
+  In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, and it emits TRK. A particle that nobody holds looks for the nearest frame-k orphan o, a frame-k particle whose linked bit is clear, with ``dist2(o, c) <= rbsq`` and such that some frame-(k+2) particle lies within r2 of ``2c - o``. The nearest is the smallest by (dist2, index). If one is found and a track slot is free, a track is born with ``p = c``, ``v = c - o`` and age 1, and it emits NEW for o with age 0 and then TRK for c with age 1. If no slot is free the birth is refused and counted. Each TRK sets the linked bit of its particle, and each birth also sets the linked bit of o, before the next particle of the walk is looked at.
+
+Unlinked particles
+  After the walk, every frame-k particle whose linked bit is still clear is counted as a link drop of frame k.
+
+Track slots and IDs
+  A freed slot is pushed on a free list. A birth takes the most recently freed slot, or else the lowest slot never used since reset. A slot taken from the free list gets its old generation plus one, modulo 256, and a slot used for the first time gets generation 0. The ID is ``generation * 8192 + slot``.
+
+Frame schedule
+--------------
+
+Frame f is stored in slot f mod 4. It closes when its last record and its last bin head are written. Linking k starts when frame k+2 has closed and linking k-1 has finished. The first linking after reset, or after a restart, is linking f0 for the first frame f0 of that run, and no track exists before it. Linking k must finish before frame k+3 closes. If frame k+3 closes first, linking k stops reading the store, every live track that has not yet had its frame-(k+1) outcome ends with END reason late, and the frame-k particles not yet linked are counted as link drops of frame k.
