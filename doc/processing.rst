@@ -120,3 +120,8 @@ Frame schedule
 --------------
 
 Frame f is stored in slot f mod 4. It closes when its last record and its last bin head are written. Linking k starts when frame k+2 has closed and linking k-1 has finished. The first linking after reset, or after a restart, is linking f0 for the first frame f0 of that run, and no track exists before it. Linking k must finish before frame k+3 closes. If frame k+3 closes first, linking k stops reading the store, every live track that has not yet had its frame-(k+1) outcome ends with END reason late, and the frame-k particles not yet linked are counted as link drops of frame k.
+
+Stop, geometry change and restart
+---------------------------------
+
+A run ends when ``CTRL.run`` is 0 at a start-of-frame beat, or when the committed width or height differs from the previous frame's. Every descriptor carries an epoch number, and the epoch advances at each such start of frame. The frames already received are linked to the end: linkings of the old epoch read every slot of a newer epoch as an empty frame and use the LINK copy of the last frame of the old epoch. Frames of the new epoch are stored at once, in their own slots, with the usual deadlines. After the last linking of the old epoch every live track ends with END reason stop, in slot order, before that batch's EOB (with the stop bit), so every stored particle of the old epoch has left. The first linking of the new epoch is linking f0 for its first frame f0, and it starts only after the old epoch's last linking has finished.
