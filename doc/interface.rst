@@ -122,7 +122,7 @@ The batch of linking k contains, in this order:
 #. END records with reason stop, in track slot order, after the last linking before a stop.
 #. One EOB record.
 
-Batches leave in linking order. Every detected particle of a frame leaves exactly once: as TRK, as NEW, or in a drop count. For frame f, the particles stored equal TRK records with frame f (batch f-1), plus NEW records with frame f (batch f), plus the link drops of frame f (batch f).
+Batches leave in linking order. The batch whose EOB carries frame k+1 holds the TRK records of frame k+1 and the NEW records of frame k, because a birth needs frames k, k+1 and k+2. So NEW records leave three frames behind the sensor, and a host that needs every record of frame f waits for the EOB of frame f+1. Every detected particle of a frame leaves exactly once: as TRK, as NEW, or in a drop count. For frame f, the particles stored equal TRK records with frame f (batch f-1), plus NEW records with frame f (batch f), plus the link drops of frame f (batch f).
 
 Registers
 ---------

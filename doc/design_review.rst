@@ -1,0 +1,97 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Where the covering test does not exist or does not pass yet, the finding points to the known-issues list (Arua-PTV known issues).
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - A peak on pixel row 16 fitted 0.2 pixel up lands in bin row 0 after its heads were written, so about 3% of records are lost or placed 16 pixels off.
+     - high
+     - Records are binned by fitted position and two bin rows stay open. A row is closed only when no later record can reach it.
+     - ``bin_edges``, with the exactly-once check
+   * - 2
+     - With a 256x200 geometry, or after a short frame, bin rows outside the frame hold random heads, and a walk reads phantom records or loops. A circle left of x = 0 wraps to the previous bin row.
+     - high
+     - Every bin row of the geometry is written at frame end, walks are clipped to the slot's geometry, and a next index at or above its own index ends a list.
+     - ``small_geometry_random_ram``, ``short_frame``, ``corners``
+   * - 3
+     - After run = 0 only one more linking ran, so the orphans of the second-last frame and the whole last frame never left, and a restart could link across the stop.
+     - high
+     - The received frames are linked to the end with empty stand-ins, every track then ends with reason stop, and a restart is a new epoch.
+     - Not built yet (known issues)
+   * - 4
+     - Host back-pressure over several frames let frames k+4 and k+5 overwrite slots k and k+1 before linking k ran.
+     - high
+     - A linking whose frames were overwritten is skipped and its tracks end late. A reopened slot counts its unreported particles as late drops.
+     - Not built yet (known issues)
+   * - 5
+     - The LINK values that a linking used depended on when frame k+2 closed relative to the next start of frame.
+     - medium
+     - Each slot keeps the LINK copy of its own start of frame, and linking k uses frame k+2's copy.
+     - ``link_write_mid_frame``
+   * - 6
+     - Nearest-neighbour births were wrong when particles move further than their spacing (93.8% correct links at 8 pixels a frame).
+     - high
+     - A birth takes the nearest frame-k orphan whose straight continuation finds a frame-(k+2) particle within r2.
+     - Link correctness measurement (known issues until measured)
+   * - 7
+     - A 26-bit claim entry could not hold the no-match key (up to 65536 + 57600) and a valid bit.
+     - medium
+     - 31-bit entry: valid, holder 13 bits, key 17 bits.
+     - assign unit testbench at the maximum r1
+   * - 8
+     - The end-of-frame flush needed about 325 idle cycles, and a legal sensor leaves fewer. Peak FIFO entries had no frame tag.
+     - medium
+     - The zero row advances every cycle and may overlap row 0 of the next frame. FIFO entries carry the frame bit and in-band start and end markers.
+     - ``back_to_back_zero_blanking``
+   * - 9
+     - Censoring locked both halves at the dark level next to a bright wall, so a glare band produced about 9,000 false peaks a frame.
+     - high
+     - A half that censors more than 8 cells in a row accepts the next REF cells uncensored.
+     - ``wall_and_glare``
+   * - 10
+     - Frame close was raised at the last record write, before the last bin heads, so linking read a stale head in the last bin row.
+     - medium
+     - Close waits for the last head write.
+     - ``bin_edges`` (last particle in the bottom bin row), ``small_geometry_random_ram``
+   * - 11
+     - Detection state advanced per cycle, so a one-cycle stall changed which lagged mean censored a cell.
+     - medium
+     - Detection advances by beats only and every lag is in beats.
+     - ``stalls_a`` and ``stalls_b`` (same expected records)
+   * - 12
+     - A 13-bit next field had no null value, and a wrapping 20-bit track ID could repeat among live tracks.
+     - low
+     - The end-of-list rule of finding 2, and an ID made of a generation count and the slot index.
+     - ``uniform_flow_small`` with the ID uniqueness check
+   * - R1
+     - Row-start priming with a partial window inflates the deviation, so a particle in the first 34 or so columns of a row is missed where the same particle further right is found.
+     - medium
+     - The first REF cells of a row are censored against their own block mean and take their deviations from it, and later cells use that block mean until a complete lagged window exists.
+     - ``row_start_particle``
+   * - R2
+     - Frames arriving while a geometry change drains had no defined slot, and the stand-in frames had no LINK copy.
+     - medium
+     - Descriptors carry an epoch. New frames are stored at once, and old-epoch linkings read new-epoch slots as empty with the last old LINK copy.
+     - Specified. Not built yet (known issues)
+   * - R3
+     - The last row of a frame was detected with the next frame's DETECT values when frames follow without blanking.
+     - medium
+     - Ingest keeps the committed set of each frame, selected by the frame bit that travels with the cells, until its last row has been evaluated.
+     - ``detect_write_last_row``
+   * - R4
+     - A NEW record carries frame k but leaves in the batch of frame k+1, three frames behind the sensor.
+     - medium
+     - Not fixed. A birth needs frames k, k+1 and k+2, so its first point cannot be reported earlier without emitting unconfirmed tracks. The specification states that the batch of frame k+1 completes the NEW records of frame k.
+     - Known issues
