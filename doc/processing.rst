@@ -99,13 +99,13 @@ Linking
 Linking k uses frames k, k+1 and k+2 and the LINK values of frame k+2. Each live track has a position p (11.5), a velocity v (signed, 1/32 pixel, saturated to -1023 to 1023 per axis), an age (saturating at 4095), a gap count and an ID. Every particle of a stored frame has a linked bit, clear when stored.
 
 Track search
-  For track t, ``q1 = p + v``. Its candidates are the frame-(k+1) particles c with ``dist2(c, q1) <= r1sq``, of which the ``max_cand`` smallest by (dist2, index) are kept. For each kept candidate, ``q2 = 3c - 2p - v``. If some frame-(k+2) particle lies within r2 of q2, the key is the smallest such dist2. Otherwise the key is ``65536 + dist2(c, q1)``. The ranked list orders the kept candidates by (key, index), and rank 0 is the first.
+  For track t, ``q1 = p + v``, not clamped. Its candidates are the frame-(k+1) particles c with ``dist2(c, q1) <= r1sq``, of which the ``max_cand`` smallest by (dist2, index) are kept. For each kept candidate, ``q2 = 3c - 2p - v``. If some frame-(k+2) particle lies within r2 of q2, the key is the smallest such dist2. Otherwise the key is ``65536 + dist2(c, q1)``. The ranked list orders the kept candidates by (key, index), and rank 0 is the first.
 
 Claim rounds
   Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims.
 
 Coast and end
-  In slot order, a live track that holds nothing after round 3 coasts when its gap count is below the gap register: ``p = p + v`` clamped into the frame, gap + 1, age + 1. Otherwise it ends with END reason lost, giving its position and age before the pass, and its slot is freed.
+  In slot order, a live track that holds nothing after round 3 coasts when its gap count is below the gap register: ``p = p + v`` clamped to 0 to 32 (W - 1) and 0 to 32 (H - 1) of frame k+1's programmed geometry, gap + 1, age + 1. Otherwise it ends with END reason lost, giving frame k+1 and its position and age before the pass, and its slot is freed.
 
 Update and birth
   In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, and it emits TRK. A particle that nobody holds looks for the nearest frame-k orphan o, a frame-k particle whose linked bit is clear, with ``dist2(o, c) <= rbsq`` and such that some frame-(k+2) particle lies within r2 of ``2c - o``. The nearest is the smallest by (dist2, index). If one is found and a track slot is free, a track is born with ``p = c``, ``v = c - o`` and age 1, and it emits NEW for o with age 0 and then TRK for c with age 1. If no slot is free the birth is refused and counted. Each TRK sets the linked bit of its particle, and each birth also sets the linked bit of o, before the next particle of the walk is looked at.
