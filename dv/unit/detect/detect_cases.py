@@ -1,0 +1,363 @@
+#!/usr/bin/env python3
+"""Write stimulus and expected entries for the detection unit testbench."""
+
+import argparse
+import math
+import random
+import sys
+from pathlib import Path
+
+from detect_ref import LANES, STATS, Config, expected_entries, fp_code, pack_entry
+
+FACTOR_HALF = fp_code(0, -1)
+FACTOR_ONE = fp_code(0, 0)
+FACTOR_TWO = fp_code(0, 1)
+
+
+# Scene pieces
+def flat(cfg, level):
+    return [[level] * cfg.width for _ in range(cfg.height)]
+
+
+def add_noise(image, rng, spread):
+    for row in image:
+        for x in range(len(row)):
+            row[x] += rng.randint(-spread, spread)
+
+
+def add_particle(image, cx, cy, amp, sigma):
+    reach = int(3 * sigma) + 1
+    for y in range(max(0, int(cy) - reach), min(len(image), int(cy) + reach + 2)):
+        for x in range(max(0, int(cx) - reach), min(len(image[0]), int(cx) + reach + 2)):
+            image[y][x] += amp * math.exp(-((x - cx) ** 2 + (y - cy) ** 2) / (2 * sigma * sigma))
+
+
+def scatter(image, rng, count, amp_range, sigma_range):
+    height = len(image)
+    width = len(image[0])
+    for _ in range(count):
+        add_particle(image, rng.uniform(0, width - 1), rng.uniform(0, height - 1),
+                     rng.uniform(*amp_range), rng.uniform(*sigma_range))
+
+
+def to_codes(image):
+    return [[max(0, min(1023, int(round(value)))) for value in row] for row in image]
+
+
+# Stream building
+class Stream:
+    def __init__(self, rng=None, stall_pct=0, line_gap=0, frame_gap=0):
+        self.events = []
+        self.lines = []
+        self.rng = rng
+        self.stall_pct = stall_pct
+        self.line_gap = line_gap
+        self.frame_gap = frame_gap
+
+    def idle(self, cycles):
+        if cycles > 0:
+            self.events.append(("idle", cycles))
+            self.lines.append(f"I {cycles}")
+
+    def reset(self, cycles):
+        self.events.append(("reset", cycles))
+        self.lines.append(f"R {cycles}")
+
+    def cfg(self, cfg):
+        self.events.append(("cfg", cfg))
+        self.lines.append(f"C {cfg.pack():024x}")
+
+    def beat(self, tuser, tlast, codes):
+        if self.rng is not None and self.rng.randrange(100) < self.stall_pct:
+            self.idle(self.rng.randint(1, 4))
+        self.events.append(("beat", tuser, tlast, list(codes)))
+        data = 0
+        for lane in reversed(range(LANES)):
+            data = (data << 10) | codes[lane]
+        self.lines.append(f"B {tuser} {tlast} {data:010x}")
+
+    def frame(self, cfg, codes, lines=None):
+        """Send a frame, optionally cut to a number of whole lines."""
+        self.cfg(cfg)
+        beats = cfg.width // LANES
+        for y, row in enumerate(codes[:lines] if lines is not None else codes):
+            for beat in range(beats):
+                self.beat(int(y == 0 and beat == 0), int(beat == beats - 1),
+                          row[LANES * beat:LANES * beat + LANES])
+            if self.rng is not None:
+                self.idle(self.rng.randint(0, self.line_gap))
+        if self.rng is not None:
+            self.idle(self.rng.randint(0, self.frame_gap))
+
+
+# Cases
+def case_random_rows(stream, rng):
+    for index in range(4):
+        cfg = Config(width=64, height=16, black=rng.randint(0, 200),
+                     k=[0x14, FACTOR_HALF, FACTOR_ONE, FACTOR_TWO][index],
+                     min_amp=rng.randint(0, 40))
+        image = [[rng.randint(0, 1023) for _ in range(cfg.width)] for _ in range(cfg.height)]
+        stream.frame(cfg, to_codes(image))
+
+
+def case_dense_particles(stream, rng):
+    for k in (0x14, FACTOR_ONE, FACTOR_HALF):
+        cfg = Config(width=128, height=32, black=64, k=k, min_amp=8)
+        image = flat(cfg, 140)
+        add_noise(image, rng, 6)
+        for cy in range(2, cfg.height, 4):
+            for cx in range(2, cfg.width, 4):
+                add_particle(image, cx + rng.uniform(-1, 1), cy + rng.uniform(-1, 1),
+                             rng.uniform(80, 700), rng.uniform(0.6, 1.1))
+        stream.frame(cfg, to_codes(image))
+
+
+def case_wall_glare(stream, rng):
+    for ref16 in (1, 0):
+        cfg = Config(width=256, height=24, black=64, ref16=ref16)
+        image = flat(cfg, 110)
+        add_noise(image, rng, 8)
+        for row in image:
+            for x in range(150, 256):
+                row[x] += 450
+            for x in range(60, 100):
+                row[x] += 780
+        scatter(image, rng, 40, (60, 400), (0.7, 1.5))
+        stream.frame(cfg, to_codes(image))
+        cfg = Config(width=256, height=24, black=64, ref16=ref16)
+        image = flat(cfg, 90)
+        add_noise(image, rng, 5)
+        for y, row in enumerate(image):
+            for x in range(cfg.width):
+                if 8 <= y < 16 or x > 200:
+                    row[x] += 600
+        scatter(image, rng, 30, (80, 300), (0.7, 1.5))
+        stream.frame(cfg, to_codes(image))
+
+
+def case_ref_guard(stream, rng):
+    for ref16 in (0, 1):
+        for guard in range(4):
+            cfg = Config(width=96, height=16, black=32, ref16=ref16, guard=guard,
+                         k=FACTOR_TWO, censor=fp_code(0, 1), edge=fp_code(4, 1))
+            image = flat(cfg, 70)
+            add_noise(image, rng, 10)
+            scatter(image, rng, 25, (40, 500), (0.6, 1.4))
+            stream.frame(cfg, to_codes(image))
+
+
+def back_to_back_frames(rng):
+    frames = []
+    for _ in range(5):
+        cfg = Config(width=64, height=16, black=48, k=FACTOR_TWO)
+        image = flat(cfg, 100)
+        add_noise(image, rng, 12)
+        scatter(image, rng, 18, (50, 600), (0.6, 1.3))
+        frames.append((cfg, to_codes(image)))
+    return frames
+
+
+def case_back_to_back(stream, rng):
+    for cfg, codes in back_to_back_frames(rng):
+        stream.frame(cfg, codes)
+
+
+def case_stalls(stream, rng):
+    stream.rng = random.Random(7101)
+    stream.stall_pct = 30
+    stream.line_gap = 6
+    stream.frame_gap = 40
+    for cfg, codes in back_to_back_frames(rng):
+        stream.frame(cfg, codes)
+
+
+def case_checker(stream, rng):
+    for ref16 in (1, 0):
+        cfg = Config(width=128, height=16, black=10, ref16=ref16, k=FACTOR_HALF,
+                     censor=fp_code(0, 3), min_amp=0)
+        image = [[(500 + rng.randint(0, 40)) if x % 2 == 0 and y % 2 == 0 else 100
+                  for x in range(cfg.width)] for y in range(cfg.height)]
+        stream.frame(cfg, to_codes(image))
+
+
+def case_width_change(stream, rng):
+    """Wider frames follow narrower ones back to back; narrower ones need a gap."""
+    for width, gap in ((64, 0), (128, 0), (256, 0), (64, 0), (64, 40), (128, 0), (64, 20),
+                       (96, 0), (64, 7), (96, 0), (64, 8)):
+        stream.idle(gap)
+        cfg = Config(width=width, height=16, black=50, k=FACTOR_TWO, guard=width % 3)
+        image = flat(cfg, 90)
+        add_noise(image, rng, 10)
+        scatter(image, rng, width // 5, (60, 500), (0.6, 1.3))
+        stream.frame(cfg, to_codes(image))
+
+
+def case_reset(stream, rng):
+    cfg = Config(width=64, height=16, black=40, k=FACTOR_TWO)
+    beats = cfg.width // LANES
+
+    def image():
+        picture = flat(cfg, 90)
+        add_noise(picture, rng, 10)
+        scatter(picture, rng, 14, (60, 500), (0.6, 1.3))
+        return to_codes(picture)
+
+    # Reset while the zero row of a finished frame runs
+    stream.frame(cfg, image())
+    stream.idle(6)
+    stream.reset(3)
+    # Start of frame in the first cycle after reset, reset in mid-frame
+    codes = image()
+    stream.cfg(cfg)
+    for y in range(7):
+        for beat in range(beats if y < 6 else 9):
+            stream.beat(int(y == 0 and beat == 0), int(beat == beats - 1),
+                        codes[y][LANES * beat:LANES * beat + LANES])
+    stream.reset(2)
+    # Stray beat in the first cycle after reset, then two frames back to back
+    stream.beat(0, 0, [9, 9, 9, 9])
+    stream.frame(cfg, image())
+    stream.frame(cfg, image())
+    # Reset long after traffic, then a last frame
+    stream.idle(200)
+    stream.reset(5)
+    stream.frame(cfg, image())
+
+
+def case_saturation(stream, rng):
+    cfg = Config(width=64, height=16, black=20, k=FACTOR_ONE)
+    image = flat(cfg, 60)
+    add_noise(image, rng, 4)
+    for cx, cy in ((10, 3), (30, 8), (50, 12), (0, 0), (63, 15), (20, 15)):
+        add_particle(image, cx, cy, 2000, 1.2)
+    for x, y in ((40, 4), (41, 4), (44, 10), (44, 11), (5, 9), (6, 10)):
+        image[y][x] = 700
+    stream.frame(cfg, to_codes(image))
+
+
+def case_full_width(stream, rng):
+    cfg = Config(width=1280, height=16, black=64, k=FACTOR_TWO)
+    image = flat(cfg, 120)
+    add_noise(image, rng, 10)
+    scatter(image, rng, 120, (60, 800), (0.6, 1.5))
+    stream.frame(cfg, to_codes(image))
+
+
+def case_malformed(stream, rng):
+    cfg = Config(width=64, height=16, black=40, k=FACTOR_TWO)
+    beats = cfg.width // LANES
+
+    def image():
+        picture = flat(cfg, 90)
+        add_noise(picture, rng, 10)
+        scatter(picture, rng, 12, (60, 500), (0.6, 1.3))
+        return to_codes(picture)
+
+    def partial(codes, lines, cut, tuser_cut=False, tlast_early=False):
+        stream.cfg(cfg)
+        for y in range(lines + 1):
+            for beat in range(beats):
+                first = int(y == 0 and beat == 0)
+                data = codes[y][LANES * beat:LANES * beat + LANES]
+                if y == lines and beat == cut:
+                    if tlast_early:
+                        stream.beat(0, 1, data)
+                    elif tuser_cut:
+                        return
+                    else:
+                        stream.beat(first, 0, data)
+                    return
+                stream.beat(first, int(beat == beats - 1), data)
+
+    # Stray beats after reset, then a good frame
+    stream.beat(0, 0, [1, 2, 3, 4])
+    stream.beat(0, 1, [5, 6, 7, 8])
+    stream.frame(cfg, image())
+    # Extra line after a frame
+    for beat in range(beats):
+        stream.beat(0, int(beat == beats - 1), [100, 100, 100, 100])
+    # Early tlast in line 5, then the rest of that line
+    codes = image()
+    partial(codes, 5, 7, tlast_early=True)
+    for beat in range(8, beats):
+        stream.beat(0, int(beat == beats - 1), codes[5][LANES * beat:LANES * beat + LANES])
+    # Missing tlast at the end of line 3
+    partial(image(), 3, beats - 1)
+    # tuser inside a frame, mid line and at a line start
+    partial(image(), 6, 9, tuser_cut=True)
+    partial(image(), 4, 0, tuser_cut=True)
+    # Frame broken in line 0 takes no number
+    partial(image(), 0, 5, tlast_early=True)
+    # Ignored frame, then a good one
+    stream.frame(Config(width=64, height=16, run=0), image())
+    stream.frame(cfg, image())
+    # One complete line, broken at the start of the second
+    partial(image(), 1, 0, tuser_cut=True)
+    stream.frame(cfg, image())
+
+
+CASES = {
+    "random_rows": case_random_rows,
+    "dense_particles": case_dense_particles,
+    "wall_glare": case_wall_glare,
+    "ref_guard": case_ref_guard,
+    "back_to_back": case_back_to_back,
+    "stalls": case_stalls,
+    "checker": case_checker,
+    "reset": case_reset,
+    "width_change": case_width_change,
+    "saturation": case_saturation,
+    "full_width": case_full_width,
+    "malformed": case_malformed,
+    "malformed_programmed": case_malformed,
+}
+
+# Stalled copies of some cases, which must give the same entries
+STALLED = ("wall_glare", "ref_guard", "checker", "malformed_programmed")
+for _name in STALLED:
+    CASES[_name + "_stall"] = CASES[_name]
+
+# Cases that flag the border row by the programmed height, not the kept rows
+PROGRAMMED_BORDER = {"malformed_programmed", "malformed_programmed_stall"}
+
+SEEDS = {name: 4200 + index for index, name in enumerate(CASES)}
+SEEDS["stalls"] = SEEDS["back_to_back"]
+SEEDS["malformed_programmed"] = SEEDS["malformed"]
+SEEDS.update({name + "_stall": SEEDS[name] for name in STALLED})
+
+
+def write_case(name, out_dir):
+    rng = random.Random(SEEDS[name])
+    border_rows = "programmed" if name in PROGRAMMED_BORDER else "kept"
+    stream = Stream()
+    if name.endswith("_stall"):
+        stream = Stream(random.Random(SEEDS[name] + 1), stall_pct=25, line_gap=5, frame_gap=30)
+    CASES[name](stream, rng)
+    stream.idle(64)
+    for key in STATS:
+        STATS[key] = 0
+    entries, frames, errors, peaks = expected_entries(stream.events, border_rows)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / f"{name}.stim").write_text("\n".join(stream.lines) + "\n")
+    lines = [f"S {frames} {errors}"]
+    lines += ["R" if kind == "reset" else f"E {pack_entry(kind, payload):019x}"
+              for kind, payload in entries]
+    (out_dir / f"{name}.exp").write_text("\n".join(lines) + "\n")
+    print(f"case {name}: {len(stream.events)} events, {frames} frames, "
+          f"{peaks} peaks, {errors} input errors, "
+          + ", ".join(f"{value} {key}" for key, value in STATS.items()), flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("cases", nargs="*", default=list(CASES))
+    args = parser.parse_args()
+    for name in args.cases:
+        if name not in CASES:
+            sys.exit(f"unknown case {name}")
+        write_case(name, args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,219 @@
+// Particle detection
+
+module apv_detect
+  import apv_pkg::*;
+  import apv_detect_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH = 1280
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Evaluated beats from ingest
+    input logic            i_cells_valid,
+    input cells_t          i_cells,
+    input eval_ctx_t [1:0] i_eval_ctx,
+
+    // Peak FIFO entries
+    output logic        [1:0] o_entry_valid,
+    output fifo_entry_t [1:0] o_entry
+);
+
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned QUEUE_INPUTS = LANES + 2;
+
+  // Input stage and row table
+  logic                                           in_valid_r;
+  det_beat_t                                      in_beat_r;
+  logic        [  ROW_SLOT_W-1:0]                 slot_r;
+  logic        [  ROW_SLOT_W-1:0]                 slot_nxt;
+  eval_ctx_t   [   ROW_SLOTS-1:0]                 ctx_r;
+
+  // Prime block and hold queue
+  logic                                           prime_ready;
+  logic        [    COLSUM_W-1:0]                 prime_mean;
+  logic        [    COLSUM_W-1:0]                 prime_dev;
+  logic                                           hold_empty;
+  logic                                           hold_full;
+  det_beat_t                                      hold_beat;
+  logic        [HOLD_COUNT_W-1:0]                 hold_count;
+  logic                                           hold_pop;
+
+  // Window sums and lines
+  logic                                           sums_valid;
+  det_sums_t                                      sums;
+  logic        [             1:0]                 line_push;
+  det_sums_t   [             1:0][LINE_DEPTH-1:0] line;
+  logic        [             1:0]                 line_fresh;
+
+  // Threshold results
+  logic                                           result_valid;
+  logic                                           result_sof;
+  frame_ctx_t                                     result_sof_ctx;
+  det_lane_t   [       LANES-1:0]                 result_lane;
+  logic                                           result_eof;
+  logic        [  ROW_SLOT_W-1:0]                 result_slot;
+  eof_info_t                                      result_eof_info;
+  logic        [QUEUE_INPUTS-1:0]                 queue_valid;
+  fifo_entry_t [QUEUE_INPUTS-1:0]                 queue_entry;
+
+  // Register the beat and give each new row a table slot
+  assign slot_nxt = slot_r + ROW_SLOT_W'(i_cells.row_first);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+      slot_r     <= '0;
+    end else begin
+      in_valid_r <= i_cells_valid;
+      if (i_cells_valid) begin
+        slot_r <= slot_nxt;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cells_valid) begin
+      in_beat_r.slot  <= slot_nxt;
+      in_beat_r.cells <= i_cells;
+      if (i_cells.row_first) begin
+        ctx_r[slot_nxt] <= i_eval_ctx[i_cells.frame_bit];
+      end
+    end
+  end
+
+  // Form the prime block of each row
+  apv_detect_prime u_prime (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r),
+      .i_row_first(in_beat_r.cells.row_first),
+      .i_beat(in_beat_r.cells.beat),
+      .i_colsum(in_beat_r.cells.colsum),
+      .i_ref16(ctx_r[in_beat_r.slot].detect.ref16),
+      .o_ready(prime_ready),
+      .o_mean(prime_mean),
+      .o_dev(prime_dev),
+      .i_take(hold_pop && hold_beat.cells.row_first)
+  );
+
+  // Hold each row's first beats until its prime block is complete
+  assign hold_pop = !hold_empty && (!hold_beat.cells.row_first || prime_ready);
+
+  apv_fifo #(
+      .WIDTH($bits(det_beat_t)),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (in_valid_r),
+      .i_data (in_beat_r),
+      .o_full (hold_full),
+      .i_pop  (hold_pop),
+      .o_data (hold_beat),
+      .o_empty(hold_empty),
+      .o_count(hold_count)
+  );
+
+  // Run the censored window sums
+  apv_detect_window u_window (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctx       (ctx_r),
+      .i_valid     (hold_pop),
+      .i_beat      (hold_beat),
+      .i_prime_mean(prime_mean),
+      .i_prime_dev (prime_dev),
+      .o_valid     (sums_valid),
+      .o_sums      (sums)
+  );
+
+  // Alternate rows between two window lines
+  assign line_push[0] = sums_valid && !sums.beat.slot[0];
+  assign line_push[1] = sums_valid && sums.beat.slot[0];
+
+  for (genvar index = 0; index < 2; index++) begin : g_line
+    apv_detect_line u_line (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (line_push[index]),
+        .i_sums (sums),
+        .o_line (line[index]),
+        .o_fresh(line_fresh[index])
+    );
+  end
+
+  // Test each cell against its background
+  apv_detect_thresh u_thresh (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (ctx_r),
+      .i_line    (line),
+      .i_fresh   (line_fresh),
+      .o_valid   (result_valid),
+      .o_sof     (result_sof),
+      .o_sof_ctx (result_sof_ctx),
+      .o_lane    (result_lane),
+      .o_eof     (result_eof),
+      .o_eof_info(result_eof_info),
+      .o_slot    (result_slot)
+  );
+
+  // Order the entries of a beat: start of frame, peaks, end of frame
+  always_comb begin
+    queue_valid[0]         = result_valid && result_sof;
+    queue_entry[0].kind    = ENTRY_SOF;
+    queue_entry[0].payload = ENTRY_PAYLOAD_W'(result_sof_ctx);
+    for (int lane = 0; lane < LANES; lane++) begin
+      queue_valid[lane+1]         = result_valid && result_lane[lane].peak;
+      queue_entry[lane+1].kind    = ENTRY_PEAK;
+      queue_entry[lane+1].payload = result_lane[lane].data;
+    end
+    queue_valid[LANES+1]         = result_valid && result_eof;
+    queue_entry[LANES+1].kind    = ENTRY_EOF;
+    queue_entry[LANES+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
+  end
+
+  apv_detect_queue #(
+      .INPUTS(QUEUE_INPUTS)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(queue_valid),
+      .i_entry(queue_entry),
+      .o_valid(o_entry_valid),
+      .o_entry(o_entry)
+  );
+
+`ifndef SYNTHESIS
+  logic [ROW_SLOTS-1:0][5:0] slot_beats_r;
+
+  // Count beats in flight per row slot to check table reuse
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_beats_r <= '0;
+    end else begin
+      for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+        slot_beats_r[slot] <= slot_beats_r[slot]
+            + 6'(i_cells_valid && (slot_nxt == ROW_SLOT_W'(slot)))
+            - 6'(result_valid && (result_slot == ROW_SLOT_W'(slot)));
+      end
+    end
+  end
+
+  a_slot_reuse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cells_valid && i_cells.row_first |-> slot_beats_r[slot_nxt] == '0)
+  else $error("apv_detect row table slot reused while in flight");
+
+  a_hold_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !hold_full && (hold_count < HOLD_COUNT_W'(HOLD_DEPTH)))
+  else $error("apv_detect hold queue overflow");
+
+  a_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cells_valid |-> (i_cells.beat < BEAT_W'(MAX_WIDTH / LANES)))
+  else $error("apv_detect beat beyond MAX_WIDTH");
+`endif
+
+endmodule

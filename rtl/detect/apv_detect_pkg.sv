@@ -1,0 +1,83 @@
+// Detection pipeline types
+
+package apv_detect_pkg;
+
+  import apv_pkg::*;
+
+  // Window sums hold up to 16 column sums of 12 bits
+  localparam int unsigned SUM_W = 16;
+  localparam int unsigned DELTA_W = SUM_W + 1;
+  localparam int unsigned SCALED_W = 24;
+
+  // Rows in flight share a small table of their evaluation contexts
+  localparam int unsigned ROW_SLOTS = 4;
+  localparam int unsigned ROW_SLOT_W = 2;
+
+  // Beats held in front of the censor stage while a row primes
+  localparam int unsigned HOLD_DEPTH = 12;
+
+  // Window line: test beat at TEST_POS, one older beat behind it, five newer ahead
+  localparam int unsigned LINE_DEPTH = 7;
+  localparam int unsigned TEST_POS = 5;
+
+  // Output queue of FIFO entries
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = 3;
+  localparam int unsigned QUEUE_COUNT_W = 4;
+  localparam int unsigned BEAT_ENTRIES = 3;
+
+  // Run and re-prime counters of the censoring pass
+  localparam int unsigned RUN_W = 4;
+  localparam int unsigned REPRIME_W = 5;
+
+  // One cells beat tagged with the table slot of its row
+  typedef struct packed {
+    logic [ROW_SLOT_W-1:0] slot;
+    cells_t                cells;
+  } det_beat_t;
+
+  // One beat with its window sums at every cell
+  typedef struct packed {
+    det_beat_t                   beat;
+    logic [LANES-1:0][SUM_W-1:0] level;
+    logic [LANES-1:0][SUM_W-1:0] deviation;
+  } det_sums_t;
+
+  // Beat and lane data carried through the threshold pipeline
+  typedef struct packed {
+    logic [ROW_SLOT_W-1:0] slot;
+    logic                  frame_bit;
+    logic                  sof;
+    logic                  eof;
+    logic [Y_W-1:0]        y;
+  } test_tag_t;
+
+  typedef struct packed {
+    logic [COLSUM_W-1:0] colsum;
+    peak_t               data;
+    logic                local_max;
+  } test_lane_t;
+
+  // Per-lane result of the threshold pipeline
+  typedef struct packed {
+    logic  peak;
+    peak_t data;
+  } det_lane_t;
+
+  // Reference window size in cells
+  function automatic logic [4:0] ref_cells(input logic ref16);
+    ref_cells = ref16 ? 5'd16 : 5'd8;
+  endfunction
+
+  // Last beat of a row that still takes the prime block mean
+  function automatic logic [BEAT_W-1:0] prime_last_beat(input logic ref16);
+    prime_last_beat = ref16 ? BEAT_W'(6) : BEAT_W'(4);
+  endfunction
+
+  // Window sum to mean
+  function automatic logic [COLSUM_W-1:0] window_mean(input logic [SUM_W-1:0] sum,
+                                                      input logic ref16);
+    window_mean = ref16 ? COLSUM_W'(sum >> 4) : COLSUM_W'(sum >> 3);
+  endfunction
+
+endpackage
