@@ -1,0 +1,500 @@
+// Register block
+
+module apv_regs
+  import apv_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH  = 1280,
+    parameter int unsigned MAX_HEIGHT = 1024
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_axil_awvalid,
+    output logic                        o_axil_awready,
+    /* verilator lint_off UNUSEDSIGNAL */  // address bits 1:0 and the protection type are ignored
+    input  logic      [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic      [            2:0] i_axil_awprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        i_axil_wvalid,
+    output logic                        o_axil_wready,
+    input  logic      [           31:0] i_axil_wdata,
+    input  logic      [            3:0] i_axil_wstrb,
+    output logic                        o_axil_bvalid,
+    input  logic                        i_axil_bready,
+    output logic      [            1:0] o_axil_bresp,
+    input  logic                        i_axil_arvalid,
+    output logic                        o_axil_arready,
+    /* verilator lint_off UNUSEDSIGNAL */  // address bits 1:0 and the protection type are ignored
+    input  logic      [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic      [            2:0] i_axil_arprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        o_axil_rvalid,
+    input  logic                        i_axil_rready,
+    output logic      [           31:0] o_axil_rdata,
+    output logic      [            1:0] o_axil_rresp,
+    input  logic                        i_sof,
+    output cfg_t                        o_cfg_next,
+    input  stat_evt_t                   i_stat,
+    input  logic      [    COUNT_W-1:0] i_live_tracks,
+    output logic                        o_irq
+);
+
+  localparam int unsigned DATA_W = 32;
+  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned COUNTERS = 11;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Register offsets
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_ID = 8'h00;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CTRL = 8'h04;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_GEOM0 = 8'h08;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_GEOM1 = 8'h0C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_DETECT0 = 8'h10;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_DETECT1 = 8'h14;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK0 = 8'h18;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK1 = 8'h1C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_STATUS = 8'h20;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_ENABLE = 8'h24;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_CLEAR = 8'h28;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_FRAMES = 8'h40;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_PEAKS = 8'h44;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_TRACKS = 8'h48;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_BORN = 8'h4C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_ENDED = 8'h50;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_FIFO = 8'h54;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_CAP = 8'h58;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_LINK = 8'h5C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_TABLE = 8'h60;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_LATE = 8'h64;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_INPUT_ERR = 8'h68;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_LATE = 8'h6C;
+
+  // Counter indices
+  localparam int unsigned CNT_FRAMES = 0;
+  localparam int unsigned CNT_PEAKS = 1;
+  localparam int unsigned CNT_BORN = 2;
+  localparam int unsigned CNT_ENDED = 3;
+  localparam int unsigned CNT_DROP_FIFO = 4;
+  localparam int unsigned CNT_DROP_CAP = 5;
+  localparam int unsigned CNT_DROP_LINK = 6;
+  localparam int unsigned CNT_DROP_TABLE = 7;
+  localparam int unsigned CNT_LATE = 8;
+  localparam int unsigned CNT_INPUT_ERR = 9;
+  localparam int unsigned CNT_DROP_LATE = 10;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_BATCH = 0;
+  localparam int unsigned IRQ_DROP = 1;
+  localparam int unsigned IRQ_LATE = 2;
+  localparam int unsigned IRQ_INPUT = 3;
+
+  // Reset values
+  localparam int unsigned RESET_WIDTH = (MAX_WIDTH < 1280) ? MAX_WIDTH : 1280;
+  localparam int unsigned RESET_HEIGHT = (MAX_HEIGHT < 1024) ? MAX_HEIGHT : 1024;
+  localparam int unsigned MIN_WIDTH = 64;
+  localparam int unsigned MIN_HEIGHT = 16;
+  localparam fp_t RESET_CENSOR = 7'h0C;
+  localparam fp_t RESET_EDGE = 7'h10;
+  localparam fp_t RESET_K = 7'h14;
+  localparam fp_t RESET_R1 = 7'h14;
+  localparam fp_t RESET_R2 = 7'h0A;
+  localparam fp_t RESET_RB = 7'h22;
+  localparam fp_t RADIUS_MAX = 7'h17;
+  localparam fp_t BIRTH_RADIUS_MAX = 7'h27;
+  localparam logic signed [3:0] RADIUS_EXP_MAX = 4'sd2;
+  localparam logic signed [3:0] BIRTH_EXP_MAX = 4'sd4;
+  localparam logic [2:0] MAX_CAND_LIMIT = 3'd4;
+
+  cfg_t                               shadow_r;
+  cfg_t                               shadow_nxt;
+  logic [      IRQ_W-1:0]             irq_status_r;
+  logic [      IRQ_W-1:0]             irq_status_nxt;
+  logic [      IRQ_W-1:0]             irq_enable_r;
+  logic [      IRQ_W-1:0]             irq_enable_nxt;
+  logic [      IRQ_W-1:0]             irq_clear;
+  logic [      IRQ_W-1:0]             irq_event;
+  logic [   COUNTERS-1:0][DATA_W-1:0] count_r;
+  logic [   COUNTERS-1:0][       1:0] count_inc;
+  logic                               stat_clear;
+
+  // Write channel
+  logic                               aw_held_r;
+  logic [AXIL_ADDR_W-1:0]             aw_addr_r;
+  logic                               w_held_r;
+  logic [     DATA_W-1:0]             w_data_r;
+  logic [            3:0]             w_strb_r;
+  logic                               b_valid_r;
+  logic [            1:0]             b_resp_r;
+  logic                               aw_fire;
+  logic                               w_fire;
+  logic                               write_en;
+  logic [AXIL_ADDR_W-1:0]             write_addr;
+  logic [     DATA_W-1:0]             write_data;
+  logic [            3:0]             write_strb;
+  logic [     DATA_W-1:0]             write_mask;
+  logic [     DATA_W-1:0]             write_old;
+  /* verilator lint_off UNUSEDSIGNAL */  // no register holds bits 31:27 or 15
+  logic [     DATA_W-1:0]             write_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               write_mapped;
+
+  // Read channel
+  logic                               r_valid_r;
+  logic [     DATA_W-1:0]             r_data_r;
+  logic [            1:0]             r_resp_r;
+  logic                               ar_fire;
+  logic [     DATA_W-1:0]             read_word;
+  logic                               read_mapped;
+
+  // Correct an illegal width
+  function automatic logic [DIM_W-1:0] fix_width(input logic [DIM_W-1:0] value);
+    logic [DIM_W-1:0] aligned;
+    aligned = value & ~DIM_W'(3);
+    if (aligned < DIM_W'(MIN_WIDTH)) begin
+      return DIM_W'(MIN_WIDTH);
+    end else if (aligned > DIM_W'(MAX_WIDTH)) begin
+      return DIM_W'(MAX_WIDTH);
+    end
+    return aligned;
+  endfunction
+
+  // Correct an illegal height
+  function automatic logic [DIM_W-1:0] fix_height(input logic [DIM_W-1:0] value);
+    if (value < DIM_W'(MIN_HEIGHT)) begin
+      return DIM_W'(MIN_HEIGHT);
+    end else if (value > DIM_W'(MAX_HEIGHT)) begin
+      return DIM_W'(MAX_HEIGHT);
+    end
+    return value;
+  endfunction
+
+  // Correct a radius whose exponent is too large
+  function automatic fp_t fix_radius(input fp_t value, input logic signed [3:0] exp_max,
+                                     input fp_t replacement);
+    return (value.exponent > exp_max) ? replacement : value;
+  endfunction
+
+  // Correct an illegal candidate count
+  function automatic logic [2:0] fix_max_cand(input logic [2:0] value);
+    if (value == 3'd0) begin
+      return 3'd1;
+    end else if (value > MAX_CAND_LIMIT) begin
+      return MAX_CAND_LIMIT;
+    end
+    return value;
+  endfunction
+
+  // Map an offset to its counter
+  function automatic int unsigned counter_index(input logic [AXIL_ADDR_W-1:0] addr);
+    unique case (addr)
+      ADDR_STAT_FRAMES:     return CNT_FRAMES;
+      ADDR_STAT_PEAKS:      return CNT_PEAKS;
+      ADDR_STAT_BORN:       return CNT_BORN;
+      ADDR_STAT_ENDED:      return CNT_ENDED;
+      ADDR_STAT_DROP_FIFO:  return CNT_DROP_FIFO;
+      ADDR_STAT_DROP_CAP:   return CNT_DROP_CAP;
+      ADDR_STAT_DROP_LINK:  return CNT_DROP_LINK;
+      ADDR_STAT_DROP_TABLE: return CNT_DROP_TABLE;
+      ADDR_STAT_LATE:       return CNT_LATE;
+      ADDR_STAT_INPUT_ERR:  return CNT_INPUT_ERR;
+      default:              return CNT_DROP_LATE;
+    endcase
+  endfunction
+
+  // Encode the register at an offset, with whether it is mapped
+  function automatic logic [DATA_W:0] encode(input logic [AXIL_ADDR_W-1:0] addr);
+    logic [DATA_W-1:0] word;
+    logic              mapped;
+    word   = '0;
+    mapped = 1'b1;
+    unique case (addr)
+      ADDR_ID: word = APV_ID_VALUE;
+      ADDR_CTRL: word[0] = shadow_r.run;
+      ADDR_GEOM0: begin
+        word[10:0]  = shadow_r.geom.width;
+        word[26:16] = shadow_r.geom.height;
+      end
+      ADDR_GEOM1: word[9:0] = shadow_r.geom.black;
+      ADDR_DETECT0: begin
+        word[0]     = shadow_r.detect.ref16;
+        word[5:4]   = shadow_r.detect.guard;
+        word[25:16] = shadow_r.detect.min_amp;
+      end
+      ADDR_DETECT1: begin
+        word[6:0]   = shadow_r.detect.censor;
+        word[14:8]  = shadow_r.detect.edge_factor;
+        word[22:16] = shadow_r.detect.k;
+      end
+      ADDR_LINK0: begin
+        word[6:0]   = shadow_r.link.r1;
+        word[14:8]  = shadow_r.link.r2;
+        word[22:16] = shadow_r.link.rb;
+      end
+      ADDR_LINK1: begin
+        word[2:0] = shadow_r.link.max_cand;
+        word[9:8] = shadow_r.link.gap;
+      end
+      ADDR_IRQ_STATUS: word[IRQ_W-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE: word[IRQ_W-1:0] = irq_enable_r;
+      ADDR_STAT_CLEAR: word = '0;
+      ADDR_STAT_TRACKS: word[COUNT_W-1:0] = i_live_tracks;
+      ADDR_STAT_FRAMES, ADDR_STAT_PEAKS, ADDR_STAT_BORN, ADDR_STAT_ENDED, ADDR_STAT_DROP_FIFO,
+      ADDR_STAT_DROP_CAP, ADDR_STAT_DROP_LINK, ADDR_STAT_DROP_TABLE, ADDR_STAT_LATE,
+      ADDR_STAT_INPUT_ERR, ADDR_STAT_DROP_LATE:
+      word = count_r[counter_index(addr)];
+      default: mapped = 1'b0;
+    endcase
+    return {mapped, word};
+  endfunction
+
+  // Accept AW and W in either order, one write at a time
+  assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
+  assign o_axil_wready  = i_rst_n && !w_held_r && !b_valid_r;
+  assign aw_fire        = i_axil_awvalid && o_axil_awready;
+  assign w_fire         = i_axil_wvalid && o_axil_wready;
+  assign write_en       = (aw_held_r || aw_fire) && (w_held_r || w_fire);
+  assign write_addr     = aw_held_r ? aw_addr_r : {i_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign write_data     = w_held_r ? w_data_r : i_axil_wdata;
+  assign write_strb     = w_held_r ? w_strb_r : i_axil_wstrb;
+
+  // Merge the strobed bytes into the current value
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      write_mask[8*i+:8] = {8{write_strb[i]}};
+    end
+    {write_mapped, write_old} = encode(write_addr);
+    write_word = (write_old & ~write_mask) | (write_data & write_mask);
+  end
+
+  // Apply the write with corrections
+  always_comb begin
+    shadow_nxt     = shadow_r;
+    irq_enable_nxt = irq_enable_r;
+    irq_clear      = '0;
+    stat_clear     = 1'b0;
+    if (write_en) begin
+      unique case (write_addr)
+        ADDR_CTRL:       shadow_nxt.run = write_word[0];
+        ADDR_GEOM0: begin
+          shadow_nxt.geom.width  = fix_width(write_word[10:0]);
+          shadow_nxt.geom.height = fix_height(write_word[26:16]);
+        end
+        ADDR_GEOM1:      shadow_nxt.geom.black = write_word[9:0];
+        ADDR_DETECT0: begin
+          shadow_nxt.detect.ref16   = write_word[0];
+          shadow_nxt.detect.guard   = write_word[5:4];
+          shadow_nxt.detect.min_amp = write_word[25:16];
+        end
+        ADDR_DETECT1: begin
+          shadow_nxt.detect.censor      = write_word[6:0];
+          shadow_nxt.detect.edge_factor = write_word[14:8];
+          shadow_nxt.detect.k           = write_word[22:16];
+        end
+        ADDR_LINK0: begin
+          shadow_nxt.link.r1 = fix_radius(write_word[6:0], RADIUS_EXP_MAX, RADIUS_MAX);
+          shadow_nxt.link.r2 = fix_radius(write_word[14:8], RADIUS_EXP_MAX, RADIUS_MAX);
+          shadow_nxt.link.rb = fix_radius(write_word[22:16], BIRTH_EXP_MAX, BIRTH_RADIUS_MAX);
+        end
+        ADDR_LINK1: begin
+          shadow_nxt.link.max_cand = fix_max_cand(write_word[2:0]);
+          shadow_nxt.link.gap      = write_word[9:8];
+        end
+        ADDR_IRQ_STATUS: irq_clear = write_data[IRQ_W-1:0] & write_mask[IRQ_W-1:0];
+        ADDR_IRQ_ENABLE: irq_enable_nxt = write_word[IRQ_W-1:0];
+        ADDR_STAT_CLEAR: stat_clear = write_data[0] && write_strb[0];
+        default:         ;
+      endcase
+    end
+  end
+
+  // Update write channel state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      w_held_r  <= 1'b0;
+      b_valid_r <= 1'b0;
+      b_resp_r  <= RESP_OKAY;
+    end else begin
+      if (write_en) begin
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        b_valid_r <= 1'b1;
+        b_resp_r  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+      end else begin
+        if (aw_fire) begin
+          aw_held_r <= 1'b1;
+        end
+        if (w_fire) begin
+          w_held_r <= 1'b1;
+        end
+        if (b_valid_r && i_axil_bready) begin
+          b_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) begin
+      aw_addr_r <= {i_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
+    end
+    if (w_fire) begin
+      w_data_r <= i_axil_wdata;
+      w_strb_r <= i_axil_wstrb;
+    end
+  end
+
+  // Update shadow registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r.geom.width         <= DIM_W'(RESET_WIDTH);
+      shadow_r.geom.height        <= DIM_W'(RESET_HEIGHT);
+      shadow_r.geom.black         <= PIX_W'(64);
+      shadow_r.detect.ref16       <= 1'b1;
+      shadow_r.detect.guard       <= 2'd2;
+      shadow_r.detect.censor      <= RESET_CENSOR;
+      shadow_r.detect.edge_factor <= RESET_EDGE;
+      shadow_r.detect.k           <= RESET_K;
+      shadow_r.detect.min_amp     <= PIX_W'(24);
+      shadow_r.link.r1            <= RESET_R1;
+      shadow_r.link.r2            <= RESET_R2;
+      shadow_r.link.rb            <= RESET_RB;
+      shadow_r.link.max_cand      <= 3'd4;
+      shadow_r.link.gap           <= 2'd1;
+      shadow_r.run                <= 1'b0;
+    end else begin
+      shadow_r <= shadow_nxt;
+    end
+  end
+
+  assign o_cfg_next = shadow_r;
+
+  // Collect interrupt events
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_BATCH] = i_stat.batch_done;
+    irq_event[IRQ_DROP]  = (i_stat.drop_fifo != '0) || i_stat.drop_cap || i_stat.drop_unlinked
+                         || i_stat.drop_table || i_stat.drop_late;
+    irq_event[IRQ_LATE] = i_stat.late;
+    irq_event[IRQ_INPUT] = i_stat.input_error;
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // Gather counter increments
+  always_comb begin
+    count_inc                 = '0;
+    count_inc[CNT_FRAMES]     = 2'(i_stat.frame);
+    count_inc[CNT_PEAKS]      = i_stat.peaks;
+    count_inc[CNT_BORN]       = 2'(i_stat.born);
+    count_inc[CNT_ENDED]      = 2'(i_stat.ended);
+    count_inc[CNT_DROP_FIFO]  = i_stat.drop_fifo;
+    count_inc[CNT_DROP_CAP]   = 2'(i_stat.drop_cap);
+    count_inc[CNT_DROP_LINK]  = 2'(i_stat.drop_unlinked);
+    count_inc[CNT_DROP_TABLE] = 2'(i_stat.drop_table);
+    count_inc[CNT_LATE]       = 2'(i_stat.late);
+    count_inc[CNT_INPUT_ERR]  = 2'(i_stat.input_error);
+    count_inc[CNT_DROP_LATE]  = 2'(i_stat.drop_late);
+  end
+
+  // Count with saturation, clear on request
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic [DATA_W:0] sum;
+
+    assign sum = {1'b0, count_r[index]} + (DATA_W + 1)'(count_inc[index]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || stat_clear) begin
+        count_r[index] <= '0;
+      end else if (sum[DATA_W]) begin
+        count_r[index] <= '1;
+      end else begin
+        count_r[index] <= sum[DATA_W-1:0];
+      end
+    end
+  end
+
+  // Return one read at a time
+  assign o_axil_arready = i_rst_n && !r_valid_r;
+  assign ar_fire = i_axil_arvalid && o_axil_arready;
+  assign {read_mapped, read_word} = encode({i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      r_resp_r  <= RESP_OKAY;
+    end else if (ar_fire) begin
+      r_valid_r <= 1'b1;
+      r_resp_r  <= read_mapped ? RESP_OKAY : RESP_SLVERR;
+    end else if (i_axil_rready) begin
+      r_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_fire) begin
+      r_data_r <= read_mapped ? read_word : '0;
+    end
+  end
+
+  // Hold responses low in reset
+  assign o_axil_bvalid = i_rst_n && b_valid_r;
+  assign o_axil_bresp  = b_resp_r;
+  assign o_axil_rvalid = i_rst_n && r_valid_r;
+  assign o_axil_rdata  = r_data_r;
+  assign o_axil_rresp  = r_resp_r;
+
+`ifndef SYNTHESIS
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+      o_axil_bresp
+  ))
+  else $error("apv_regs write response dropped before it was taken");
+
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_axil_rvalid && !i_axil_rready
+                   |=> o_axil_rvalid && $stable(
+      o_axil_rdata
+  ) && $stable(
+      o_axil_rresp
+  ))
+  else $error("apv_regs read response changed before it was taken");
+
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |-> !b_valid_r)
+  else $error("apv_regs write applied while a response was pending");
+
+  a_shadow_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   shadow_r.geom.width[1:0] == 2'b00
+                   && shadow_r.geom.width >= DIM_W'(MIN_WIDTH)
+                   && shadow_r.geom.width <= DIM_W'(MAX_WIDTH)
+                   && shadow_r.geom.height >= DIM_W'(MIN_HEIGHT)
+                   && shadow_r.geom.height <= DIM_W'(MAX_HEIGHT)
+                   && shadow_r.link.max_cand >= 3'd1 && shadow_r.link.max_cand <= MAX_CAND_LIMIT
+                   && shadow_r.link.r1.exponent <= RADIUS_EXP_MAX
+                   && shadow_r.link.r2.exponent <= RADIUS_EXP_MAX
+                   && shadow_r.link.rb.exponent <= BIRTH_EXP_MAX)
+  else $error("apv_regs shadow holds an illegal value");
+
+  // The commit point is kept in ingest, so a write in the SOF cycle reaches only the next frame
+  a_sof_write_excluded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_sof && write_en |-> o_cfg_next == shadow_r)
+  else $error("apv_regs write leaked into the SOF commit");
+`endif
+
+endmodule
