@@ -1,0 +1,304 @@
+// Particle store fill path
+
+module apv_pstore_fill
+  import apv_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH = 1280,
+    parameter int unsigned MAX_HEIGHT = 1024,
+    parameter int unsigned MAX_PARTICLES = 8192,
+    parameter int unsigned MAX_BINS_X = MAX_WIDTH / 16,
+    parameter int unsigned MAX_BINS_Y = MAX_HEIGHT / 16,
+    parameter int unsigned REC_ADDR_W = (MAX_PARTICLES > 1) ? $clog2(MAX_PARTICLES) : 1,
+    parameter int unsigned HEAD_ADDR_W = $clog2(MAX_BINS_X * MAX_BINS_Y),
+    parameter int unsigned ACROSS_W = BINX_W + 1,
+    parameter int unsigned DOWN_W = BINY_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Entries from the fitter
+    input  logic     i_in_valid,
+    output logic     o_in_ready,
+    input  fit_out_t i_in,
+
+    // Slot descriptors and geometry in bins
+    output slot_desc_t [SLOTS-1:0]               o_desc,
+    output logic       [SLOTS-1:0][ACROSS_W-1:0] o_bins_across,
+    output logic       [SLOTS-1:0][  DOWN_W-1:0] o_bins_down,
+    output logic                                 o_close_valid,
+    output logic       [  SLOT_W-1:0]            o_close_slot,
+
+    // Writes into the filling slot
+    output logic [     SLOT_W-1:0] o_fill_slot,
+    output logic                   o_rec_we,
+    output logic [ REC_ADDR_W-1:0] o_rec_addr,
+    output prec_t                  o_rec_wdata,
+    output logic                   o_head_we,
+    output logic [HEAD_ADDR_W-1:0] o_head_addr,
+    output head_t                  o_head_wdata
+);
+
+  localparam int unsigned PAYLOAD_W = $bits(frame_ctx_t);
+  localparam int unsigned FIT_REC_W = $bits(fit_rec_t);
+  localparam int unsigned FIT_EOF_W = $bits(fit_eof_t);
+  localparam int unsigned COL_W = (MAX_BINS_X > 1) ? $clog2(MAX_BINS_X) : 1;
+  localparam int unsigned BIN_POS_LSB = OFF_W;
+
+  // Held entry
+  logic                                held_valid_r;
+  entry_kind_e                         held_kind_r;
+  logic        [       PAYLOAD_W-1:0]  held_payload_r;
+  frame_ctx_t                          held_ctx;
+  fit_rec_t                            held_rec;
+  fit_eof_t                            held_eof;
+  logic        [           POS_W-1:0]  close_y;
+  logic        [          DOWN_W-1:0]  close_row;
+
+  // Open frame
+  logic                                frame_open_r;
+  logic        [          SLOT_W-1:0]  fill_slot_r;
+  logic        [         COUNT_W-1:0]  count_r;
+  logic        [        ACROSS_W-1:0]  bins_across_r;
+  logic        [          DOWN_W-1:0]  bins_down_r;
+  logic        [          DOWN_W-1:0]  low_row_r;
+  logic        [     HEAD_ADDR_W-1:0]  row_base_r;
+  logic        [           COL_W-1:0]  col_r;
+  head_t       [1:0][MAX_BINS_X-1:0]   bank_r;
+
+  // Descriptors
+  slot_desc_t  [           SLOTS-1:0]  desc_r;
+  logic        [SLOTS-1:0][ACROSS_W-1:0] slot_across_r;
+  logic        [SLOTS-1:0][  DOWN_W-1:0] slot_down_r;
+  logic                                close_valid_r;
+  logic        [          SLOT_W-1:0]  close_slot_r;
+
+  // Decisions on the held entry
+  logic                                is_sof;
+  logic                                is_peak;
+  logic                                is_eof;
+  logic                                peak_stores;
+  logic                                head_write;
+  logic                                row_last_col;
+  logic                                consume;
+  logic                                store;
+  logic                                start;
+  logic                                finish;
+  logic        [          BINX_W-1:0]  rec_bx;
+  logic        [          BINY_W-1:0]  rec_by;
+  head_t                               rec_head;
+  logic        [        ACROSS_W-1:0]  ctx_across;
+  logic        [          DOWN_W-1:0]  ctx_down;
+
+  assign held_ctx = frame_ctx_t'(held_payload_r);
+  assign held_rec = fit_rec_t'(held_payload_r[FIT_REC_W-1:0]);
+  assign held_eof = fit_eof_t'(held_payload_r[FIT_EOF_W-1:0]);
+
+  // Find the lowest bin row the held peak can still reach
+  assign close_y = (held_rec.y < POS_W'(32)) ? '0 : held_rec.y - POS_W'(32);
+  assign close_row = DOWN_W'(close_y >> OFF_W);
+
+  // Classify the held entry
+  assign is_sof = held_valid_r && (held_kind_r == ENTRY_SOF);
+  assign is_peak = held_valid_r && (held_kind_r == ENTRY_PEAK);
+  assign is_eof = held_valid_r && (held_kind_r == ENTRY_EOF);
+  assign peak_stores = is_peak && frame_open_r && (count_r < COUNT_W'(MAX_PARTICLES));
+
+  // Close bin rows before the peak or at the end of the frame
+  assign head_write = (peak_stores && (low_row_r < close_row))
+                    || (is_eof && frame_open_r && (low_row_r < bins_down_r));
+  assign row_last_col = ({1'b0, col_r} + (COL_W + 1)'(1)) >= (COL_W + 1)'(bins_across_r);
+
+  assign consume = held_valid_r && !head_write;
+  assign store = consume && peak_stores;
+  assign start = consume && is_sof;
+  assign finish = consume && is_eof && frame_open_r;
+  assign o_in_ready = i_rst_n && (!held_valid_r || consume);
+
+  // Locate the record in its bin
+  assign rec_bx = held_rec.x[BIN_POS_LSB+:BINX_W];
+  assign rec_by = held_rec.y[BIN_POS_LSB+:BINY_W];
+  assign rec_head = bank_r[rec_by[0]][rec_bx[COL_W-1:0]];
+
+  assign ctx_across = ACROSS_W'((held_ctx.width + DIM_W'(15)) >> 4);
+  assign ctx_down = DOWN_W'((held_ctx.height + DIM_W'(15)) >> 4);
+
+  // Take a new entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+    end else if (o_in_ready) begin
+      held_valid_r <= i_in_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_in_ready && i_in_valid) begin
+      held_kind_r    <= i_in.kind;
+      held_payload_r <= i_in.payload;
+    end
+  end
+
+  // Track the open frame and its bin rows
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r  <= 1'b0;
+      fill_slot_r   <= '0;
+      count_r       <= '0;
+      bins_across_r <= '0;
+      bins_down_r   <= '0;
+      low_row_r     <= '0;
+      row_base_r    <= '0;
+      col_r         <= '0;
+    end else begin
+      if (start) begin
+        frame_open_r  <= 1'b1;
+        fill_slot_r   <= held_ctx.frame[SLOT_W-1:0];
+        count_r       <= '0;
+        bins_across_r <= ctx_across;
+        bins_down_r   <= ctx_down;
+        low_row_r     <= '0;
+        row_base_r    <= '0;
+        col_r         <= '0;
+      end
+      if (finish) begin
+        frame_open_r <= 1'b0;
+      end
+      if (store) begin
+        count_r <= count_r + 1'b1;
+      end
+      if (head_write) begin
+        if (row_last_col) begin
+          col_r      <= '0;
+          low_row_r  <= low_row_r + 1'b1;
+          row_base_r <= row_base_r + HEAD_ADDR_W'(MAX_BINS_X);
+        end else begin
+          col_r <= col_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the open rows of heads
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      for (int bin = 0; bin < MAX_BINS_X; bin++) begin
+        bank_r[0][bin].nonempty <= 1'b0;
+        bank_r[1][bin].nonempty <= 1'b0;
+      end
+    end else if (head_write && row_last_col) begin
+      // The written row becomes the row two below
+      for (int bin = 0; bin < MAX_BINS_X; bin++) begin
+        bank_r[low_row_r[0]][bin].nonempty <= 1'b0;
+      end
+    end else if (store) begin
+      bank_r[rec_by[0]][rec_bx[COL_W-1:0]].nonempty <= 1'b1;
+      bank_r[rec_by[0]][rec_bx[COL_W-1:0]].index    <= count_r[PART_W-1:0];
+    end
+  end
+
+  // Maintain the slot descriptors
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_r        <= '0;
+      slot_across_r <= '0;
+      slot_down_r   <= '0;
+      close_valid_r <= 1'b0;
+      close_slot_r  <= '0;
+    end else begin
+      close_valid_r <= finish;
+      if (start) begin
+        desc_r[held_ctx.frame[SLOT_W-1:0]] <= '{
+            state: SLOT_FILLING,
+            frame: held_ctx.frame,
+            width: held_ctx.width,
+            height: held_ctx.height,
+            count: '0,
+            link: held_ctx.link,
+            truncated: 1'b0,
+            fifo_drops: '0,
+            cap_drops: '0
+        };
+        slot_across_r[held_ctx.frame[SLOT_W-1:0]] <= ctx_across;
+        slot_down_r[held_ctx.frame[SLOT_W-1:0]] <= ctx_down;
+      end
+      if (store) begin
+        desc_r[fill_slot_r].count <= count_r + 1'b1;
+      end
+      if (finish) begin
+        desc_r[fill_slot_r].state      <= SLOT_CLOSED;
+        desc_r[fill_slot_r].truncated  <= held_eof.truncated;
+        desc_r[fill_slot_r].fifo_drops <= held_eof.fifo_drops;
+        desc_r[fill_slot_r].cap_drops  <= held_eof.cap_drops;
+        close_slot_r                   <= fill_slot_r;
+      end
+    end
+  end
+
+  // Drive the slot RAM writes
+  always_comb begin
+    o_rec_we = store;
+    o_rec_addr = count_r[REC_ADDR_W-1:0];
+    o_rec_wdata.xoff = held_rec.x[OFF_W-1:0];
+    o_rec_wdata.yoff = held_rec.y[OFF_W-1:0];
+    o_rec_wdata.amp = held_rec.amp;
+    o_rec_wdata.sat = held_rec.sat;
+    o_rec_wdata.fallback = held_rec.fallback;
+    o_rec_wdata.next = rec_head.nonempty ? rec_head.index : count_r[PART_W-1:0];
+    o_head_we = head_write;
+    o_head_addr = row_base_r + HEAD_ADDR_W'(col_r);
+    o_head_wdata = bank_r[low_row_r[0]][col_r];
+  end
+
+  assign o_fill_slot = fill_slot_r;
+  assign o_desc = desc_r;
+  assign o_bins_across = slot_across_r;
+  assign o_bins_down = slot_down_r;
+  assign o_close_valid = close_valid_r;
+  assign o_close_slot = close_slot_r;
+
+`ifndef SYNTHESIS
+  a_in_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_in_valid && !o_in_ready |=> i_in_valid && $stable(i_in))
+  else $error("apv_pstore_fill input changed while stalled");
+
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(MAX_PARTICLES))
+  else $error("apv_pstore_fill record count past MAX_PARTICLES");
+
+  a_sof_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !frame_open_r)
+  else $error("apv_pstore_fill start of frame while a frame is open");
+
+  a_entry_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      consume && (is_peak || is_eof) |-> frame_open_r)
+  else $error("apv_pstore_fill peak or end of frame outside a frame");
+
+  a_geometry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |-> held_ctx.width <= DIM_W'(MAX_WIDTH) && held_ctx.height <= DIM_W'(MAX_HEIGHT))
+  else $error("apv_pstore_fill frame larger than the store");
+
+  a_record_row_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      store |-> {1'b0, rec_by} >= low_row_r && {1'b0, rec_by} <= low_row_r + 1'b1)
+  else $error("apv_pstore_fill record for a closed or unopened bin row");
+
+  a_record_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      store |-> {1'b0, rec_bx} < bins_across_r)
+  else $error("apv_pstore_fill record outside the frame width");
+
+  a_close_after_heads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish |-> low_row_r == bins_down_r && col_r == '0 && !head_write)
+  else $error("apv_pstore_fill frame closed before its last head write");
+
+  a_close_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_close_valid |-> !$past(o_head_we) && desc_r[o_close_slot].state == SLOT_CLOSED)
+  else $error("apv_pstore_fill close pulse without a closed slot");
+`endif
+
+endmodule
