@@ -1,0 +1,340 @@
+// Track and birth search
+
+module apv_search
+  import apv_pkg::*;
+  import apv_search_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH  = 1280,
+    parameter int unsigned MAX_HEIGHT = 1024,
+    parameter int unsigned CONTEXTS   = SEARCH_CONTEXTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  link_ctx_t i_ctx,
+    input  logic      i_abort,
+    output logic      o_idle,
+
+    // Jobs
+    input  logic i_job_valid,
+    output logic o_job_ready,
+    input  job_t i_job,
+
+    // Results
+    output logic   o_claim_valid,
+    input  logic   i_claim_ready,
+    output claim_t o_claim,
+    output logic   o_birth_valid,
+    input  logic   i_birth_ready,
+    output birth_t o_birth,
+
+    // Store ports, one per lane
+    output logic    [SEARCH_LANES-1:0] o_ps_req_valid,
+    input  logic    [SEARCH_LANES-1:0] i_ps_req_ready,
+    output ps_req_t [SEARCH_LANES-1:0] o_ps_req,
+    input  logic    [SEARCH_LANES-1:0] i_ps_rsp_valid,
+    input  ps_rsp_t [SEARCH_LANES-1:0] i_ps_rsp
+);
+
+  localparam int unsigned MAX_BINS_X = (MAX_WIDTH + 15) / 16;
+  localparam int unsigned MAX_BINS_Y = (MAX_HEIGHT + 15) / 16;
+  localparam int unsigned BINS_X_W = BINX_W + 1;
+  localparam int unsigned BINS_Y_W = BINY_W + 1;
+  localparam int unsigned JOBS_W = $clog2(SEARCH_LANES * (CONTEXTS + 3) + 2);
+
+  // Derived radii and bin limits
+  logic                      primed_r;
+  logic   [      DIST_W-1:0] r1_sq_r;
+  logic   [      DIST_W-1:0] r2_sq_r;
+  logic   [BIRTH_DIST_W-1:0] rb_sq_r;
+  logic   [       DIM_W-1:0] width_r;
+  logic   [       DIM_W-1:0] height_r;
+  logic   [      BINX_W-1:0] bins_x_last_r;
+  logic   [      BINY_W-1:0] bins_y_last_r;
+  logic   [    BINS_X_W-1:0] bins_x;
+  logic   [    BINS_Y_W-1:0] bins_y;
+  logic                      ctx_changed;
+  logic                      derived_ok;
+  logic   [             2:0] root_busy;
+  logic   [    DIST_W/2-1:0] radius1_root;
+  logic   [    DIST_W/2-1:0] radius2_root;
+  logic   [    RADIUS_W-1:0] radius_birth;
+
+  // Lanes
+  logic   [SEARCH_LANES-1:0] lane_job_valid;
+  logic   [SEARCH_LANES-1:0] lane_job_ready;
+  logic   [SEARCH_LANES-1:0] lane_idle;
+  logic   [SEARCH_LANES-1:0] lane_claim_valid;
+  logic   [SEARCH_LANES-1:0] lane_claim_ready;
+  claim_t [SEARCH_LANES-1:0] lane_claim;
+  logic   [SEARCH_LANES-1:0] lane_birth_valid;
+  logic   [SEARCH_LANES-1:0] lane_birth_ready;
+  birth_t [SEARCH_LANES-1:0] lane_birth;
+  logic                      job_lane_r;
+  logic                      job_lane;
+  logic                      job_take;
+
+  // Outputs
+  logic                      claim_valid_r;
+  claim_t                    claim_r;
+  logic                      birth_valid_r;
+  birth_t                    birth_r;
+  logic                      claim_load;
+  logic                      birth_load;
+  logic                      claim_pick_valid;
+  logic                      claim_pick;
+  logic                      birth_pick_valid;
+  logic                      birth_pick;
+
+  // Recompute the radii whenever the context moves
+  assign ctx_changed = !primed_r || (i_ctx.r1_sq != r1_sq_r) || (i_ctx.r2_sq != r2_sq_r)
+                    || (i_ctx.rb_sq != rb_sq_r) || (i_ctx.width != width_r)
+                    || (i_ctx.height != height_r);
+
+  apv_search_isqrt #(
+      .VALUE_W(DIST_W)
+  ) u_root1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(ctx_changed),
+      .i_value(i_ctx.r1_sq),
+      .o_busy (root_busy[0]),
+      .o_root (radius1_root)
+  );
+
+  apv_search_isqrt #(
+      .VALUE_W(DIST_W)
+  ) u_root2 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(ctx_changed),
+      .i_value(i_ctx.r2_sq),
+      .o_busy (root_busy[1]),
+      .o_root (radius2_root)
+  );
+
+  apv_search_isqrt #(
+      .VALUE_W(BIRTH_DIST_W)
+  ) u_root_birth (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(ctx_changed),
+      .i_value(i_ctx.rb_sq),
+      .o_busy (root_busy[2]),
+      .o_root (radius_birth)
+  );
+
+  // Count bins across and down, within the largest frame
+  always_comb begin
+    bins_x = BINS_X_W'((i_ctx.width + DIM_W'(15)) >> 4);
+    bins_y = BINS_Y_W'((i_ctx.height + DIM_W'(15)) >> 4);
+    if (bins_x > BINS_X_W'(MAX_BINS_X)) begin
+      bins_x = BINS_X_W'(MAX_BINS_X);
+    end
+    if (bins_y > BINS_Y_W'(MAX_BINS_Y)) begin
+      bins_y = BINS_Y_W'(MAX_BINS_Y);
+    end
+    if (bins_x == '0) begin
+      bins_x = BINS_X_W'(1);
+    end
+    if (bins_y == '0) begin
+      bins_y = BINS_Y_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      primed_r <= 1'b0;
+    end else if (ctx_changed) begin
+      primed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_changed) begin
+      r1_sq_r       <= i_ctx.r1_sq;
+      r2_sq_r       <= i_ctx.r2_sq;
+      rb_sq_r       <= i_ctx.rb_sq;
+      width_r       <= i_ctx.width;
+      height_r      <= i_ctx.height;
+      bins_x_last_r <= BINX_W'(bins_x - 1'b1);
+      bins_y_last_r <= BINY_W'(bins_y - 1'b1);
+    end
+  end
+
+  assign derived_ok = !ctx_changed && (root_busy == '0);
+
+  // Steer jobs to the preferred lane, or to the other when it is full
+  always_comb begin
+    job_lane = job_lane_r;
+    if (!lane_job_ready[job_lane_r]) begin
+      job_lane = !job_lane_r;
+    end
+  end
+
+  assign o_job_ready = derived_ok && !i_abort && (|lane_job_ready);
+  assign job_take    = i_job_valid && o_job_ready;
+
+  always_comb begin
+    lane_job_valid           = '0;
+    lane_job_valid[job_lane] = job_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_lane_r <= 1'b0;
+    end else if (job_take) begin
+      job_lane_r <= !job_lane;
+    end
+  end
+
+  for (genvar lane = 0; lane < SEARCH_LANES; lane++) begin : g_lane
+    apv_search_lane #(
+        .CONTEXTS(CONTEXTS)
+    ) u_lane (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ctx         (i_ctx),
+        .i_radius1     (RADIUS_W'(radius1_root)),
+        .i_radius2     (RADIUS_W'(radius2_root)),
+        .i_radius_birth(radius_birth),
+        .i_bins_x_last (bins_x_last_r),
+        .i_bins_y_last (bins_y_last_r),
+        .i_abort       (i_abort),
+        .o_idle        (lane_idle[lane]),
+        .i_job_valid   (lane_job_valid[lane]),
+        .o_job_ready   (lane_job_ready[lane]),
+        .i_job         (i_job),
+        .o_claim_valid (lane_claim_valid[lane]),
+        .i_claim_ready (lane_claim_ready[lane]),
+        .o_claim       (lane_claim[lane]),
+        .o_birth_valid (lane_birth_valid[lane]),
+        .i_birth_ready (lane_birth_ready[lane]),
+        .o_birth       (lane_birth[lane]),
+        .o_ps_req_valid(o_ps_req_valid[lane]),
+        .i_ps_req_ready(i_ps_req_ready[lane]),
+        .o_ps_req      (o_ps_req[lane]),
+        .i_ps_rsp_valid(i_ps_rsp_valid[lane]),
+        .i_ps_rsp      (i_ps_rsp[lane])
+    );
+  end
+
+  // Merge the lanes into one claim and one birth stream
+  assign claim_load = !claim_valid_r || i_claim_ready;
+  assign birth_load = !birth_valid_r || i_birth_ready;
+
+  apv_search_arb #(
+      .N(SEARCH_LANES)
+  ) u_claim_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(lane_claim_valid),
+      .i_advance(claim_load),
+      .o_valid  (claim_pick_valid),
+      .o_index  (claim_pick)
+  );
+
+  apv_search_arb #(
+      .N(SEARCH_LANES)
+  ) u_birth_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(lane_birth_valid),
+      .i_advance(birth_load),
+      .o_valid  (birth_pick_valid),
+      .o_index  (birth_pick)
+  );
+
+  always_comb begin
+    lane_claim_ready             = '0;
+    lane_claim_ready[claim_pick] = claim_load && claim_pick_valid && !i_abort;
+    lane_birth_ready             = '0;
+    lane_birth_ready[birth_pick] = birth_load && birth_pick_valid && !i_abort;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      claim_valid_r <= 1'b0;
+      birth_valid_r <= 1'b0;
+    end else begin
+      if (claim_load) begin
+        claim_valid_r <= claim_pick_valid;
+      end
+      if (birth_load) begin
+        birth_valid_r <= birth_pick_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_load && claim_pick_valid) begin
+      claim_r <= lane_claim[claim_pick];
+    end
+    if (birth_load && birth_pick_valid) begin
+      birth_r <= lane_birth[birth_pick];
+    end
+  end
+
+  // Hold results back in the abort cycle, so no aborted job completes
+  assign o_claim_valid = claim_valid_r && !i_abort;
+  assign o_claim       = claim_r;
+  assign o_birth_valid = birth_valid_r && !i_abort;
+  assign o_birth       = birth_r;
+  assign o_idle        = (&lane_idle) && !claim_valid_r && !birth_valid_r;
+
+`ifndef SYNTHESIS
+  logic [JOBS_W-1:0] jobs_r;
+  logic              claim_done;
+  logic              birth_done;
+
+  assign claim_done = o_claim_valid && i_claim_ready;
+  assign birth_done = o_birth_valid && i_birth_ready;
+
+  // Count jobs between acceptance and their one result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      jobs_r <= '0;
+    end else begin
+      jobs_r <= jobs_r + JOBS_W'(job_take) - JOBS_W'(claim_done) - JOBS_W'(birth_done);
+    end
+  end
+
+  a_result_has_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      jobs_r >= JOBS_W'(claim_done) + JOBS_W'(birth_done))
+  else $error("apv_search result without an outstanding job");
+
+  a_jobs_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jobs_r <= JOBS_W'(SEARCH_LANES * (CONTEXTS + 3) + 1))
+  else $error("apv_search more jobs outstanding than places to hold them");
+
+  a_idle_means_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_idle |-> jobs_r == '0)
+  else $error("apv_search idle with a job outstanding");
+
+  a_claim_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      o_claim_valid && !i_claim_ready |=> o_claim_valid && $stable(
+      o_claim
+  ))
+  else $error("apv_search claim changed under back-pressure");
+
+  a_birth_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      o_birth_valid && !i_birth_ready |=> o_birth_valid && $stable(
+      o_birth
+  ))
+  else $error("apv_search birth changed under back-pressure");
+
+  a_ctx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)
+  else $error("apv_search linking context changed with jobs in flight");
+
+  a_geometry_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_idle |-> i_ctx.width <= DIM_W'(MAX_WIDTH) && i_ctx.height <= DIM_W'(MAX_HEIGHT))
+  else $error("apv_search geometry above the largest frame");
+`endif
+
+endmodule
