@@ -1,0 +1,35 @@
+# Search unit testbench
+
+SEARCH_TB_DIR := $(BUILD)/unit/search
+SEARCH_TB_BIN := $(SEARCH_TB_DIR)/Vapv_search_tb
+SEARCH_TB_SEED ?= 11
+SEARCH_RTL := \
+	rtl/common/apv_pkg.sv \
+	rtl/search/apv_search_pkg.sv \
+	rtl/search/apv_search_arb.sv \
+	rtl/search/apv_search_isqrt.sv \
+	rtl/search/apv_search_dist.sv \
+	rtl/search/apv_search_rank.sv \
+	rtl/search/apv_search_step.sv \
+	rtl/search/apv_search_lane.sv \
+	rtl/search/apv_search.sv
+SEARCH_TB_FILES := dv/unit/search/apv_search_tb.sv
+
+.PHONY: unit-search
+
+unit-search: $(SEARCH_TB_BIN)
+	@echo "unit-search: running apv_search_tb, seed $(SEARCH_TB_SEED)"
+	@$(SEARCH_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(SEARCH_TB_SEED) \
+	  | tee $(SEARCH_TB_DIR)/run.log
+	@grep -q "^apv_search_tb: PASS" $(SEARCH_TB_DIR)/run.log \
+	  || { echo "unit-search: FAILED, see $(SEARCH_TB_DIR)/run.log"; exit 1; }
+
+$(SEARCH_TB_BIN): $(SEARCH_RTL) $(SEARCH_TB_FILES) dv/unit/search/unit.mk
+	@mkdir -p $(SEARCH_TB_DIR)
+	@echo "unit-search: verilator build of apv_search_tb"
+	$(VERILATOR) --binary --timing --assert -O3 \
+	  --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module apv_search_tb --build-jobs $(JOBS) \
+	  -Mdir $(SEARCH_TB_DIR) -o Vapv_search_tb \
+	  $(SEARCH_RTL) $(SEARCH_TB_FILES)
