@@ -1,0 +1,1 @@
+// Arua-PTV slang lint waivers, one option per line with its reason

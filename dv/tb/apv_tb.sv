@@ -1,0 +1,233 @@
+// Arua-PTV top-level testbench
+
+module apv_tb;
+  import apv_tb_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam realtime HALF_PERIOD = 1.042ns;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic irq;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  apv_tb_reset_if reset_if (.clk(clk));
+  assign rst_n = reset_if.rst_n;
+
+  apv_tb_pix_if pix_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  apv_tb_rec_if rec_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  apv_tb_axil_if axil_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  apv_top u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_pix_tvalid  (pix_if.tvalid),
+      .o_pix_tready  (pix_if.tready),
+      .i_pix_tdata   (pix_if.tdata),
+      .i_pix_tuser   (pix_if.tuser),
+      .i_pix_tlast   (pix_if.tlast),
+      .o_rec_tvalid  (rec_if.tvalid),
+      .i_rec_tready  (rec_if.tready),
+      .o_rec_tdata   (rec_if.tdata),
+      .o_rec_tlast   (rec_if.tlast),
+      .i_axil_awvalid(axil_if.awvalid),
+      .o_axil_awready(axil_if.awready),
+      .i_axil_awaddr (axil_if.awaddr),
+      .i_axil_awprot (axil_if.awprot),
+      .i_axil_wvalid (axil_if.wvalid),
+      .o_axil_wready (axil_if.wready),
+      .i_axil_wdata  (axil_if.wdata),
+      .i_axil_wstrb  (axil_if.wstrb),
+      .o_axil_bvalid (axil_if.bvalid),
+      .i_axil_bready (axil_if.bready),
+      .o_axil_bresp  (axil_if.bresp),
+      .i_axil_arvalid(axil_if.arvalid),
+      .o_axil_arready(axil_if.arready),
+      .i_axil_araddr (axil_if.araddr),
+      .i_axil_arprot (axil_if.arprot),
+      .o_axil_rvalid (axil_if.rvalid),
+      .i_axil_rready (axil_if.rready),
+      .o_axil_rdata  (axil_if.rdata),
+      .o_axil_rresp  (axil_if.rresp),
+      .o_irq         (irq)
+  );
+
+  apv_tb_axil_master axil;
+  apv_tb_reset reset;
+  apv_tb_scoreboard scoreboard;
+  apv_tb_sensor sensor;
+  apv_tb_sink sink;
+  apv_tb_watchdog watchdog;
+
+  // Check the outputs that reset must hold low, from the second reset edge on
+  logic [1:0] reset_edges;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edges <= '0;
+    end else if (reset_edges != 2'd2) begin
+      reset_edges <= reset_edges + 2'd1;
+    end
+    if (!rst_n && reset_edges == 2'd2) begin
+      if (pix_if.tready || rec_if.tvalid || axil_if.awready || axil_if.wready || axil_if.arready ||
+          axil_if.bvalid || axil_if.rvalid) begin
+        fail($sformatf(
+             "port active in reset: pix_tready %0d rec_tvalid %0d awready %0d wready %0d arready %0d bvalid %0d rvalid %0d",
+             pix_if.tready,
+             rec_if.tvalid,
+             axil_if.awready,
+             axil_if.wready,
+             axil_if.arready,
+             axil_if.bvalid,
+             axil_if.rvalid
+             ));
+      end
+    end
+    if (rst_n && reset_edges == 2'd0 && $time > 0 && !pix_if.tready) begin
+      fail("o_pix_tready low outside reset");
+    end
+    if (rst_n && reset_edges == 2'd0 && irq && axil != null && !axil.irq_enabled) begin
+      fail("o_irq high although IRQ_ENABLE was never set");
+    end
+  end
+
+  // Compare the STAT counters with the model's counts
+  task automatic check_counters(string path);
+    int fd;
+    string line;
+    bit [7:0] addr;
+    longint unsigned expected;
+    string name;
+    bit [31:0] actual;
+    bit [1:0] resp;
+    int mismatches;
+    int compared;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    forever begin
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() <= 1) continue;
+      if (line.substr(0, 0) == "#") begin
+        note($sformatf("counters: %s", line.substr(2, line.len() - 2)));
+        continue;
+      end
+      if ($sscanf(line, "%h %d %s", addr, expected, name) != 3) begin
+        fail($sformatf("%s unparsed: %s", path, line));
+      end
+      axil.read(addr, actual, resp);
+      compared++;
+      if (64'(actual) != expected) begin
+        $display("%s (0x%02h) reads %0d, expected %0d", name, addr, actual, expected);
+        mismatches++;
+      end
+    end
+    $fclose(fd);
+    if (mismatches > 0) fail($sformatf("%0d of %0d STAT counters differ", mismatches, compared));
+    if (compared > 0) note($sformatf("counters: %0d STAT counters match", compared));
+  endtask
+
+  // Run one case
+  initial begin
+    string case_dir;
+    string dump_path;
+    int stall_pct;
+    int hblank;
+    int vblank;
+    int bp_pct;
+    int bp_burst;
+    int seed;
+    longint unsigned max_cycles;
+    int drain;
+    int reset_cycles;
+    longint reset_beat;
+
+    // Read the knobs
+    if (!$value$plusargs("case_dir=%s", case_dir)) begin
+      $display("FAIL unnamed: +case_dir=<dir> is required");
+      $fatal(1, "no case");
+    end
+    case_name = case_dir;
+    for (int i = case_dir.len() - 1; i >= 0; i--) begin
+      if (case_dir[i] == "/") begin
+        case_name = case_dir.substr(i + 1, case_dir.len() - 1);
+        break;
+      end
+    end
+    void'($value$plusargs("case=%s", case_name));
+    if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = 0;
+    if (!$value$plusargs("hblank=%d", hblank)) hblank = 0;
+    if (!$value$plusargs("vblank=%d", vblank)) vblank = 0;
+    if (!$value$plusargs("bp_pct=%d", bp_pct)) bp_pct = 0;
+    if (!$value$plusargs("bp_burst=%d", bp_burst)) bp_burst = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
+    if (!$value$plusargs("drain=%d", drain)) drain = 20_000;
+    if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
+    if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
+    if ($test$plusargs("trace")) begin
+      $dumpfile("apv_tb.fst");
+      $dumpvars();
+    end
+    reset_cycles = $urandom_range(4, 40);
+    $display(
+        "case %s: stall_pct=%0d hblank=%0d vblank=%0d bp_pct=%0d bp_burst=%0d seed=%0d max_cycles=%0d reset_cycles=%0d reset_beat=%0d",
+        case_name, stall_pct, hblank, vblank, bp_pct, bp_burst, seed, max_cycles, reset_cycles,
+        reset_beat);
+
+    // Build the environment
+    reset_if.rst_n = 1'b0;
+    axil = new(axil_if);
+    reset = new(reset_if, axil);
+    scoreboard = new({case_dir, "/expected.txt"}, dump_path);
+    sensor = new(pix_if, axil, reset, scoreboard, case_dir);
+    sensor.reset_beat = reset_beat;
+    sensor.stall_pct = stall_pct;
+    sensor.hblank = hblank;
+    sensor.vblank = vblank;
+    sink = new(rec_if, scoreboard);
+    sink.bp_pct = bp_pct;
+    sink.bp_burst = bp_burst;
+    watchdog = new(pix_if, sensor, scoreboard, max_cycles);
+    axil.idle();
+    sensor.idle();
+    sink.idle();
+    note($sformatf(
+         "%0d records expected, %0d register writes",
+         scoreboard.expected_count(),
+         sensor.reg_beat.size()
+         ));
+
+    // Reset the block and start the host side
+    fork
+      sink.run();
+      watchdog.run();
+    join_none
+    reset.apply(reset_cycles);
+
+    // Stream the case
+    sensor.run();
+    while (!scoreboard.complete()) @(posedge clk);
+    note($sformatf("all %0d records received, draining %0d cycles", scoreboard.received, drain));
+    repeat (drain) @(posedge clk);
+    check_counters({case_dir, "/stat_expected.txt"});
+
+    scoreboard.close();
+    $display("PASS %s: %0d records, %0d beats, %0d resets, %0d cycles", case_name,
+             scoreboard.received_before_reset + scoreboard.received, sensor.beats_sent,
+             reset.resets, cycle);
+    $finish;
+  end
+
+endmodule

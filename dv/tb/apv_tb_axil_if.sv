@@ -1,0 +1,26 @@
+// AXI4-Lite interface
+
+interface apv_tb_axil_if (
+    input logic clk,
+    input logic rst_n
+);
+  logic        awvalid;
+  logic        awready;
+  logic [ 7:0] awaddr;
+  logic [ 2:0] awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [ 1:0] bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [ 7:0] araddr;
+  logic [ 2:0] arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [ 1:0] rresp;
+endinterface
