@@ -6,7 +6,7 @@ This page gives the rules that decide every record bit. A model that follows the
 Pixels and column sums
 ----------------------
 
-For a raw code ``raw(x, y)`` the pixel value is ``p(x, y) = max(raw - black, 0)``, and the pixel is saturated when ``raw`` is 1023. Pixels outside the frame (x < 0, x >= W, y < 0, y >= H) are 0 and never saturated. For a broken frame, H is the number of kept rows, and the row below the last kept row holds the beats received before the break, with zeros after them (Arua-PTV interface, Sensor stream).
+For a raw code ``raw(x, y)`` the pixel value is ``p(x, y) = max(raw - black, 0)``, and the pixel is saturated when ``raw`` is 1023. Pixels outside the frame (x < 0, x >= W, y < 0, y >= H) are 0 and never saturated. A broken frame keeps its programmed H for border flags and clamps, although its last evaluated row is the last kept row. The row below that row holds the beats received before the break, with zeros after them (Arua-PTV interface, Sensor stream).
 
 The column sum of cell (x, y) is ``c(x, y) = p(x, y-1) + p(x, y) + p(x, y+1)``, 12 bits.
 

@@ -1,0 +1,142 @@
+# Arua-PTV build and test
+
+BUILD ?= build
+TOP := apv_top
+FILELIST := rtl/apv.f
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+RTL_FILES := $(shell grep -v -e '^\s*//' -e '^\s*$$' $(FILELIST))
+
+TB_TOP := apv_tb
+TB_FILES := \
+	dv/tb/apv_tb_reset_if.sv \
+	dv/tb/apv_tb_pix_if.sv \
+	dv/tb/apv_tb_rec_if.sv \
+	dv/tb/apv_tb_axil_if.sv \
+	dv/tb/apv_tb_pkg.sv \
+	dv/tb/apv_tb.sv
+TB_CLASSES := $(wildcard dv/tb/apv_tb_*.svh)
+
+SIM_DIR := $(BUILD)/sim
+SIM_BIN := $(SIM_DIR)/V$(TB_TOP)
+ELAB_DIR := $(BUILD)/elab
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module $(TOP) dv/lint/verilator.vlt
+SLANG_FLAGS := -q --top $(TOP) --error-limit=0 -f dv/lint/slang.f -Werror
+SIM_FLAGS := --binary --timing --assert \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style \
+	--top-module $(TB_TOP) -Idv/tb \
+	--build-jobs $(JOBS) -Mdir $(SIM_DIR) -o V$(TB_TOP) \
+	$(if $(TRACE),--trace-fst --trace-structs)
+
+# Unit testbenches hook in through dv/unit/<unit>/unit.mk, each defining unit-<unit>
+UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
+UNIT_TESTS ?= $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MAKEFILES))
+
+.PHONY: all help check lint lint-verilator lint-slang elab sim test model-test unit-tests cases clean
+
+all: lint sim
+
+help:
+	@echo "Targets:"
+	@echo "  lint        check, then Verilator -Wall and slang on $(FILELIST)"
+	@echo "  elab        Yosys read_slang of the full-size design, latch, loop and driver checks"
+	@echo "  sim         build the Verilator testbench into $(SIM_DIR)"
+	@echo "  test        sim, model unit tests, unit testbenches and every case of dv/tests/cases"
+	@echo "  cases       only the cases, CASES=\"name ...\" to pick some"
+	@echo "  model-test  only the Python model unit tests"
+	@echo "  unit-tests  only the unit testbenches ($(UNIT_TESTS))"
+	@echo "  check       fail when a file under rtl/ is missing from $(FILELIST)"
+	@echo "  clean       remove $(BUILD)"
+	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
+
+# File list
+check:
+	@status=0; \
+	first=$$(echo $(RTL_FILES) | cut -d' ' -f1); \
+	if [ "$$first" != "rtl/common/apv_pkg.sv" ]; then \
+	  echo "check: $(FILELIST) must list rtl/common/apv_pkg.sv first"; status=1; \
+	fi; \
+	for file in $$(find rtl -name '*.sv' | sort); do \
+	  if ! echo " $(RTL_FILES) " | grep -q " $$file "; then \
+	    echo "check: $$file is missing from $(FILELIST)"; status=1; \
+	  fi; \
+	done; \
+	for file in $(RTL_FILES); do \
+	  if [ ! -f $$file ]; then echo "check: $(FILELIST) lists $$file, which does not exist"; status=1; fi; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "check: $(FILELIST) lists all $(words $(RTL_FILES)) files under rtl/"; fi; \
+	exit $$status
+
+# Lint
+lint: check lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall, top $(TOP)"
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(FILELIST)
+	@echo "lint: verilator clean"
+
+lint-slang:
+	@echo "lint: slang, top $(TOP)"
+	$(SLANG) $(SLANG_FLAGS) -f $(FILELIST)
+	@echo "lint: slang clean"
+
+# Elaboration checks
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab: yosys read_slang, top $(TOP), full size"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_DIR)/yosys.log -p " \
+	  read_slang -D SYNTHESIS --top $(TOP) -f $(FILELIST); \
+	  hierarchy -check -top $(TOP); \
+	  proc; \
+	  tee -o $(ELAB_DIR)/latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; \
+	  check -assert; \
+	  stat -top $(TOP)" \
+	  || { echo "elab: FAILED, see $(ELAB_DIR)/yosys.log"; grep -E "Warning|ERROR|Latch" $(ELAB_DIR)/yosys.log | head -40; exit 1; }
+	@if grep -q "Warning:" $(ELAB_DIR)/yosys.log; then \
+	  echo "elab: FAILED, Yosys warnings:"; grep -A2 "Warning:" $(ELAB_DIR)/yosys.log | head -60; exit 1; \
+	fi
+	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
+
+# Testbench binary
+sim: $(SIM_BIN)
+
+$(SIM_BIN): $(FILELIST) $(RTL_FILES) $(TB_FILES) $(TB_CLASSES) Makefile
+	@mkdir -p $(SIM_DIR)
+	@echo "sim: verilator build of $(TB_TOP)"
+	$(VERILATOR) $(SIM_FLAGS) -f $(FILELIST) $(TB_FILES)
+
+# Tests
+test: sim
+	@status=0; \
+	$(MAKE) --no-print-directory model-test || status=1; \
+	$(MAKE) --no-print-directory unit-tests || status=1; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
+	exit $$status
+
+model-test:
+	@echo "model-test: pytest dv/model"
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+unit-tests:
+	@status=0; \
+	for unit in $(UNIT_TESTS); do \
+	  echo "unit-tests: $$unit"; \
+	  $(MAKE) --no-print-directory $$unit || { echo "unit-tests: $$unit FAILED"; status=1; }; \
+	done; \
+	exit $$status
+
+cases: sim
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(CASES)
+
+clean:
+	rm -rf $(BUILD)
+
+include $(UNIT_MAKEFILES)
