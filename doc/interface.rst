@@ -158,9 +158,15 @@ Offset   Name              Access  Contents
 0x64     ``STAT_LATE``     RO      Tracks ended late
 0x68     ``STAT_INPUT_ERR``  RO    Malformed input events
 0x6C     ``STAT_DROP_LATE``  RO    Particles dropped by the late path
+0x70     ``LINK_CYCLES``   RO      Cycles of the last finished linking
+0x74     ``LINK_SEARCH``   RO      Cycles of its claim rounds, clearing included
+0x78     ``LINK_COAST``    RO      Cycles of its coast and end pass
+0x7C     ``LINK_UPDATE``   RO      Cycles of its update and birth pass
+0x80     ``LINK_TRACKS``   RO      Live tracks at its start
+0x84     ``LINK_MAX``      RO      Largest ``LINK_CYCLES`` since the last clear
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. They are cleared by reset and ``STAT_CLEAR``.
 
 Float factors
 ~~~~~~~~~~~~~
