@@ -98,10 +98,20 @@ elab:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  flatten; \
 	  check -assert; \
+	  write_rtlil $(ELAB_DIR)/$(TOP).il; \
 	  stat -top $(TOP)" \
 	  || { echo "elab: FAILED, see $(ELAB_DIR)/yosys.log"; grep -E "Warning|ERROR|Latch" $(ELAB_DIR)/yosys.log | head -40; exit 1; }
 	@if grep -q "Warning:" $(ELAB_DIR)/yosys.log; then \
 	  echo "elab: FAILED, Yosys warnings:"; grep -A2 "Warning:" $(ELAB_DIR)/yosys.log | head -60; exit 1; \
+	fi
+	@# read_slang ties a variable that nothing assigns to x through a $$buf cell, so check misses it
+	@awk '/^  cell \$$buf/ { cell = 1; source = "" } \
+	  cell && /connect \\A/ { source = $$0 } \
+	  cell && /connect \\Y/ { target = $$3 " " $$4 } \
+	  cell && /^  end/ { if (source ~ /[0-9]+\x27[01xz]*x/) print "elab: undriven " target; cell = 0 }' \
+	  $(ELAB_DIR)/$(TOP).il > $(ELAB_DIR)/undriven.txt
+	@if [ -s $(ELAB_DIR)/undriven.txt ]; then \
+	  echo "elab: FAILED, nets with no driver:"; head -40 $(ELAB_DIR)/undriven.txt; exit 1; \
 	fi
 	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
 
@@ -125,13 +135,11 @@ model-test:
 	@echo "model-test: pytest dv/model"
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
+# Units run in parallel, and each unit's output is printed whole when it ends
 unit-tests:
-	@status=0; \
-	for unit in $(UNIT_TESTS); do \
-	  echo "unit-tests: $$unit"; \
-	  $(MAKE) --no-print-directory $$unit || { echo "unit-tests: $$unit FAILED"; status=1; }; \
-	done; \
-	exit $$status
+	@echo "unit-tests: $(UNIT_TESTS)"
+	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(UNIT_TESTS) \
+	  && echo "unit-tests: all passed" || { echo "unit-tests: FAILED"; exit 1; }
 
 cases: sim
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(CASES)
@@ -140,3 +148,6 @@ clean:
 	rm -rf $(BUILD)
 
 include $(UNIT_MAKEFILES)
+
+# Synthesis and timing, make synth
+include syn/synth.mk

@@ -31,7 +31,7 @@ STAT_REGISTERS = (
     (0x6C, "STAT_DROP_LATE"),
 )
 KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cycles", "drain",
-         "reset_beat")
+         "reset_beat", "poll")
 
 
 def load_known_failures():

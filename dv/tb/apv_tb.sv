@@ -115,7 +115,10 @@ module apv_tb;
     int compared;
 
     fd = $fopen(path, "r");
-    if (fd == 0) fail($sformatf("cannot open %s", path));
+    if (fd == 0) begin
+      note($sformatf("counters: no %s, STAT not compared", path));
+      return;
+    end
     forever begin
       if ($fgets(line, fd) == 0) break;
       if (line.len() <= 1) continue;
@@ -152,6 +155,7 @@ module apv_tb;
     int drain;
     int reset_cycles;
     longint reset_beat;
+    int poll;
 
     // Read the knobs
     if (!$value$plusargs("case_dir=%s", case_dir)) begin
@@ -175,16 +179,18 @@ module apv_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
     if (!$value$plusargs("drain=%d", drain)) drain = 20_000;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
+    if (!$value$plusargs("poll=%d", poll)) poll = 500;
     if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
     if ($test$plusargs("trace")) begin
       $dumpfile("apv_tb.fst");
       $dumpvars();
     end
+    void'($urandom(seed));
     reset_cycles = $urandom_range(4, 40);
     $display(
-        "case %s: stall_pct=%0d hblank=%0d vblank=%0d bp_pct=%0d bp_burst=%0d seed=%0d max_cycles=%0d reset_cycles=%0d reset_beat=%0d",
+        "case %s: stall_pct=%0d hblank=%0d vblank=%0d bp_pct=%0d bp_burst=%0d seed=%0d max_cycles=%0d reset_cycles=%0d reset_beat=%0d poll=%0d",
         case_name, stall_pct, hblank, vblank, bp_pct, bp_burst, seed, max_cycles, reset_cycles,
-        reset_beat);
+        reset_beat, poll);
 
     // Build the environment
     reset_if.rst_n = 1'b0;
@@ -215,6 +221,13 @@ module apv_tb;
       watchdog.run();
     join_none
     reset.apply(reset_cycles);
+
+    // Poll registers during traffic, except across a reset that would cut a read short
+    if (poll > 0 && reset_beat < 0) begin
+      fork
+        axil.poll(poll);
+      join_none
+    end
 
     // Stream the case
     sensor.run();

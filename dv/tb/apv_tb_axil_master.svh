@@ -6,6 +6,7 @@ class apv_tb_axil_master;
   int writes;
   int reads;
   bit irq_enabled;
+  bit read_busy;
 
   function new(virtual apv_tb_axil_if vif);
     this.vif = vif;
@@ -89,6 +90,8 @@ class apv_tb_axil_master;
   task read(bit [7:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int expected;
 
+    while (read_busy) @(posedge vif.clk);
+    read_busy = 1'b1;
     vif.arvalid <= 1'b1;
     vif.araddr  <= addr;
     vif.arprot  <= 3'($urandom);
@@ -102,11 +105,27 @@ class apv_tb_axil_master;
     data = vif.rdata;
     resp = vif.rresp;
     vif.rready <= 1'b0;
+    read_busy = 1'b0;
     reads++;
 
     expected = expected_resp(addr);
     if (expected >= 0 && resp != 2'(expected)) begin
       fail($sformatf("read 0x%02h answered RRESP %0d, expected %0d", addr, resp, expected));
+    end
+    if (addr == 8'h00 && data != 32'h4150_5601) fail($sformatf("ID reads 0x%08h", data));
+  endtask
+
+  // Read random registers in the background, mostly mapped ones
+  task poll(int mean_gap);
+    bit [ 7:0] addr;
+    bit [31:0] data;
+    bit [ 1:0] resp;
+
+    forever begin
+      repeat ($urandom_range(0, 2 * mean_gap)) @(posedge vif.clk);
+      if ($urandom_range(7) == 0) addr = 8'($urandom) & 8'hFC;
+      else addr = 8'($urandom_range(0, 27) * 4);
+      read(addr, data, resp);
     end
   endtask
 

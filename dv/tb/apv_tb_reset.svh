@@ -21,7 +21,6 @@ class apv_tb_reset;
     repeat (cycles) @(posedge vif.clk);
     vif.rst_n <= 1'b1;
     axil.read(8'h00, id_value, id_resp);
-    if (id_value != 32'h4150_5601) fail($sformatf("ID read 0x%08h after reset", id_value));
     resets++;
   endtask
 

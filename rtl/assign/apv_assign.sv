@@ -35,65 +35,65 @@ module apv_assign
   localparam logic [FLAGS_W-1:0] FLAGS_HOLD = 3'b100;
 
   // Claim table port
-  logic                 table_en;
-  logic                 table_we;
-  logic [ PIDX_W-1:0]   table_addr;
-  claim_entry_t         table_wdata;
-  logic [ENTRY_W-1:0]   table_rdata;
+  logic                       table_en;
+  logic                       table_we;
+  logic         [ PIDX_W-1:0] table_addr;
+  claim_entry_t               table_wdata;
+  logic         [ENTRY_W-1:0] table_rdata;
 
   // Round state ports, rank and flags kept apart
-  logic                 rank_en;
-  logic                 rank_we;
-  logic [ TIDX_W-1:0]   rank_addr;
-  logic [ RANK_W-1:0]   rank_rdata;
-  logic                 flags_en;
-  logic                 flags_we;
-  logic [ TIDX_W-1:0]   flags_addr;
-  logic [FLAGS_W-1:0]   flags_wdata;
-  logic [FLAGS_W-1:0]   flags_rdata;
+  logic                       rank_en;
+  logic                       rank_we;
+  logic         [ TIDX_W-1:0] rank_addr;
+  logic         [ RANK_W-1:0] rank_rdata;
+  logic                       flags_en;
+  logic                       flags_we;
+  logic         [ TIDX_W-1:0] flags_addr;
+  logic         [FLAGS_W-1:0] flags_wdata;
+  logic         [FLAGS_W-1:0] flags_rdata;
 
   // Clearing
-  logic                 clear_busy_r;
-  logic [ PIDX_W-1:0]   clear_index_r;
-  logic [ PIDX_W-1:0]   clear_last_r;
-  logic                 clear_write;
-  logic [COUNT_W-1:0]   clear_count;
+  logic                       clear_busy_r;
+  logic         [ PIDX_W-1:0] clear_index_r;
+  logic         [ PIDX_W-1:0] clear_last_r;
+  logic                       clear_write;
+  logic         [COUNT_W-1:0] clear_count;
 
   // Claim pipeline: read, compare, apply
-  logic                 claim_fire;
-  logic                 b_valid_r;
-  claim_t               b_claim_r;
-  logic                 b_forward_r;
-  claim_entry_t         b_entry;
-  logic                 b_win;
-  logic                 b_evict;
-  logic                 c_valid_r;
-  logic [  TRK_W-1:0]   c_track_r;
-  logic [ROUND_W-1:0]   c_round_r;
-  logic [ RANK_W-1:0]   c_rank_r;
-  logic                 c_has_cand_r;
-  logic [ PIDX_W-1:0]   c_particle_r;
-  logic [  KEY_W-1:0]   c_key_r;
-  logic                 c_win_r;
-  logic                 c_evict_r;
-  logic [ TIDX_W-1:0]   c_victim_r;
-  logic                 c_table_we;
-  claim_entry_t         c_entry;
+  logic                       claim_fire;
+  logic                       b_valid_r;
+  claim_t                     b_claim_r;
+  logic                       b_forward_r;
+  claim_entry_t               b_entry;
+  logic                       b_win;
+  logic                       b_evict;
+  logic                       c_valid_r;
+  logic         [  TRK_W-1:0] c_track_r;
+  logic         [ROUND_W-1:0] c_round_r;
+  logic         [ RANK_W-1:0] c_rank_r;
+  logic                       c_has_cand_r;
+  logic         [ PIDX_W-1:0] c_particle_r;
+  logic         [  KEY_W-1:0] c_key_r;
+  logic                       c_win_r;
+  logic                       c_evict_r;
+  logic         [ TIDX_W-1:0] c_victim_r;
+  logic                       c_table_we;
+  claim_entry_t               c_entry;
 
   // Eviction writes, two cycles behind the apply stage
-  logic                 ev1_valid_r;
-  logic [ TIDX_W-1:0]   ev1_track_r;
-  logic [ROUND_W-1:0]   ev1_round_r;
-  logic                 ev2_valid_r;
-  logic [ TIDX_W-1:0]   ev2_track_r;
-  logic [ROUND_W-1:0]   ev2_round_r;
+  logic                       ev1_valid_r;
+  logic         [ TIDX_W-1:0] ev1_track_r;
+  logic         [ROUND_W-1:0] ev1_round_r;
+  logic                       ev2_valid_r;
+  logic         [ TIDX_W-1:0] ev2_track_r;
+  logic         [ROUND_W-1:0] ev2_round_r;
 
   // Look-up pipeline
-  logic                 lookup_fire;
-  logic                 lk1_valid_r;
-  lookup_kind_e         lk1_kind_r;
-  logic                 lk_rsp_valid_r;
-  lookup_rsp_t          lk_rsp_r;
+  logic                       lookup_fire;
+  logic                       lk1_valid_r;
+  lookup_kind_e               lk1_kind_r;
+  logic                       lk_rsp_valid_r;
+  lookup_rsp_t                lk_rsp_r;
 
   assign c_table_we = c_valid_r && c_win_r;
   assign c_entry = '{valid: 1'b1, holder: c_track_r, key: c_key_r};
@@ -251,8 +251,9 @@ module apv_assign
       if (c_win_r) begin
         flags_wdata = FLAGS_HOLD;
       end else begin
-        flags_wdata = {1'b0, c_has_cand_r && (c_round_r == 2'd1),
-                       c_has_cand_r && (c_round_r == 2'd2)};
+        flags_wdata = {
+          1'b0, c_has_cand_r && (c_round_r == 2'd1), c_has_cand_r && (c_round_r == 2'd2)
+        };
       end
     end else if (ev2_valid_r) begin
       flags_en    = 1'b1;
@@ -330,6 +331,7 @@ module apv_assign
     logic [   MAX_TRACKS-1:0]            holds_r;
     logic                                shared_holder;
     logic                                holder_unaware;
+    logic                                hold_without_particle;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -339,13 +341,10 @@ module apv_assign
         flags_known_r <= '0;
         holds_r       <= '0;
       end else begin
-        // Entries past a new clear count are outside the linking
+        // A clear starts a new linking, so earlier entries and flags no longer count
         if (i_clear_valid) begin
-          for (int part = 0; part < MAX_PARTICLES; part++) begin
-            if (COUNT_W'(part) >= clear_count) begin
-              known_r[part] <= 1'b0;
-            end
-          end
+          known_r       <= '0;
+          flags_known_r <= '0;
         end
         if (table_en && table_we) begin
           known_r[table_addr]  <= 1'b1;
@@ -380,6 +379,25 @@ module apv_assign
       end
     end
 
+    // Find a track whose flags show a hold but that holds no particle
+    always_comb begin
+      hold_without_particle = 1'b0;
+      for (int track = 0; track < MAX_TRACKS; track++) begin
+        logic found;
+        found = 1'b0;
+        for (int part = 0; part < MAX_PARTICLES; part++) begin
+          if (known_r[part] && held_r[part] && (holder_r[part] == TRK_W'(track))) begin
+            found = 1'b1;
+          end
+        end
+        if (flags_known_r[track] && holds_r[track] && !found
+            && !(ev1_valid_r && (ev1_track_r == TIDX_W'(track)))
+            && !(ev2_valid_r && (ev2_track_r == TIDX_W'(track)))) begin
+          hold_without_particle = 1'b1;
+        end
+      end
+    end
+
     a_one_particle_per_track :
     assert property (@(posedge i_clk) !i_rst_n || !shared_holder)
     else $error("apv_assign track holds two particles");
@@ -387,12 +405,18 @@ module apv_assign
     a_holder_holds :
     assert property (@(posedge i_clk) !i_rst_n || !holder_unaware)
     else $error("apv_assign particle held by a track whose flags show no hold");
+
+    a_hold_has_particle :
+    assert property (@(posedge i_clk) !i_rst_n || !hold_without_particle)
+    else $error("apv_assign track flags show a hold but no particle names it");
   end
 
 `ifndef FORMAL
   a_claim_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_claim_valid && !o_claim_ready |=> i_claim_valid && $stable(i_claim))
+      i_claim_valid && !o_claim_ready |=> i_claim_valid && $stable(
+      i_claim
+  ))
   else $error("apv_assign claim changed while stalled");
 
   a_claim_round :
@@ -424,8 +448,9 @@ module apv_assign
   else $error("apv_assign look-up response missing");
 
   a_lookup_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lookup_rsp_valid |-> $past(lookup_fire, 2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_rsp_valid |-> $past(
+      lookup_fire, 2
+  ))
   else $error("apv_assign look-up response without a look-up");
 
   a_claim_reaches_apply :

@@ -186,7 +186,9 @@ module apv_detect
   );
 
 `ifndef SYNTHESIS
-  logic [ROW_SLOTS-1:0][5:0] slot_beats_r;
+  localparam int unsigned FLIGHT_W = 6;
+
+  logic [ROW_SLOTS-1:0][FLIGHT_W-1:0] slot_beats_r;
 
   // Count beats in flight per row slot to check table reuse
   always_ff @(posedge i_clk) begin
@@ -195,8 +197,8 @@ module apv_detect
     end else begin
       for (int slot = 0; slot < ROW_SLOTS; slot++) begin
         slot_beats_r[slot] <= slot_beats_r[slot]
-            + 6'(i_cells_valid && (slot_nxt == ROW_SLOT_W'(slot)))
-            - 6'(result_valid && (result_slot == ROW_SLOT_W'(slot)));
+            + FLIGHT_W'(i_cells_valid && (slot_nxt == ROW_SLOT_W'(slot)))
+            - FLIGHT_W'(result_valid && (result_slot == ROW_SLOT_W'(slot)));
       end
     end
   end
@@ -207,7 +209,8 @@ module apv_detect
   else $error("apv_detect row table slot reused while in flight");
 
   a_hold_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r |-> !hold_full && (hold_count < HOLD_COUNT_W'(HOLD_DEPTH)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_valid_r |-> !hold_full && (hold_count < HOLD_COUNT_W'(HOLD_DEPTH)))
   else $error("apv_detect hold queue overflow");
 
   a_width :

@@ -70,8 +70,8 @@ module apv_detect_thresh
   logic [LANES-1:0][COLSUM_W-1:0] lag_gap_r;
   logic [LANES-1:0][COLSUM_W-1:0] both_mean_r;
   logic [LANES-1:0][COLSUM_W-1:0] both_mad_r;
-  logic select_ref16;
-  fp_t select_edge;
+  logic select_ref16_r;
+  fp_t select_edge_r;
   logic [LANES-1:0][COLSUM_W-1:0] lead_mean;
   logic [LANES-1:0][COLSUM_W-1:0] lag_mean;
   logic [LANES-1:0][WIDE_W-1:0] both_sum;
@@ -195,20 +195,20 @@ module apv_detect_thresh
 
   always_ff @(posedge i_clk) begin
     if (|i_fresh) begin
-      select_tag_r  <= select_tag_nxt;
-      select_lane_r <= select_lane_nxt;
-      lead_sum_r    <= lead_sum_nxt;
-      lead_dev_r    <= lead_dev_nxt;
-      lag_sum_r     <= lag_sum_nxt;
-      lag_dev_r     <= lag_dev_nxt;
-      lead_ok_r     <= lead_ok_nxt;
-      lag_ok_r      <= lag_ok_nxt;
+      select_tag_r   <= select_tag_nxt;
+      select_ref16_r <= test_ctx.detect.ref16;
+      select_edge_r  <= test_ctx.detect.edge_factor;
+      select_lane_r  <= select_lane_nxt;
+      lead_sum_r     <= lead_sum_nxt;
+      lead_dev_r     <= lead_dev_nxt;
+      lag_sum_r      <= lag_sum_nxt;
+      lag_dev_r      <= lag_dev_nxt;
+      lead_ok_r      <= lead_ok_nxt;
+      lag_ok_r       <= lag_ok_nxt;
     end
   end
 
   // Form half means, edge limits and the two-sided average
-  assign select_ref16 = i_ctx[select_tag_r.slot].detect.ref16;
-  assign select_edge  = i_ctx[select_tag_r.slot].detect.edge_factor;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,8 +220,8 @@ module apv_detect_thresh
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lead_mean[lane] = window_mean(lead_sum_r[lane], select_ref16);
-      lag_mean[lane]  = window_mean(lag_sum_r[lane], select_ref16);
+      lead_mean[lane] = window_mean(lead_sum_r[lane], select_ref16_r);
+      lag_mean[lane]  = window_mean(lag_sum_r[lane], select_ref16_r);
       both_sum[lane]  = WIDE_W'(lead_sum_r[lane]) + WIDE_W'(lag_sum_r[lane]);
       both_dev[lane]  = WIDE_W'(lead_dev_r[lane]) + WIDE_W'(lag_dev_r[lane]);
     end
@@ -236,19 +236,19 @@ module apv_detect_thresh
       for (int lane = 0; lane < LANES; lane++) begin
         lead_mean_r[lane] <= lead_mean[lane];
         lag_mean_r[lane] <= lag_mean[lane];
-        lead_mad_r[lane] <= window_mean(lead_dev_r[lane], select_ref16);
-        lag_mad_r[lane] <= window_mean(lag_dev_r[lane], select_ref16);
-        lead_edge_r[lane] <= fp_scale(16'(lead_mean[lane]), select_edge);
-        lag_edge_r[lane] <= fp_scale(16'(lag_mean[lane]), select_edge);
+        lead_mad_r[lane] <= window_mean(lead_dev_r[lane], select_ref16_r);
+        lag_mad_r[lane] <= window_mean(lag_dev_r[lane], select_ref16_r);
+        lead_edge_r[lane] <= fp_scale(16'(lead_mean[lane]), select_edge_r);
+        lag_edge_r[lane] <= fp_scale(16'(lag_mean[lane]), select_edge_r);
         lead_gap_r[lane] <= (select_lane_r[lane].colsum > lead_mean[lane])
             ? select_lane_r[lane].colsum - lead_mean[lane]
             : lead_mean[lane] - select_lane_r[lane].colsum;
         lag_gap_r[lane] <= (select_lane_r[lane].colsum > lag_mean[lane])
             ? select_lane_r[lane].colsum - lag_mean[lane]
             : lag_mean[lane] - select_lane_r[lane].colsum;
-        both_mean_r[lane] <= select_ref16 ? COLSUM_W'(both_sum[lane] >> 5)
+        both_mean_r[lane] <= select_ref16_r ? COLSUM_W'(both_sum[lane] >> 5)
                                                      : COLSUM_W'(both_sum[lane] >> 4);
-        both_mad_r[lane] <= select_ref16 ? COLSUM_W'(both_dev[lane] >> 5)
+        both_mad_r[lane] <= select_ref16_r ? COLSUM_W'(both_dev[lane] >> 5)
                                                     : COLSUM_W'(both_dev[lane] >> 4);
       end
     end

@@ -49,7 +49,7 @@ module apv_detect_window
   logic      [    RUN_W-1:0]                             run_nxt;
   logic      [REPRIME_W-1:0]                             reprime_r;
   logic      [REPRIME_W-1:0]                             reprime_nxt;
-  logic                                                  scale_ref16;
+  logic                                                  scale_ref16_r;
 
   // Prefix stage
   logic                                                  prefix_valid_r;
@@ -62,7 +62,7 @@ module apv_detect_window
   logic      [    LANES-1:0][   LANES-1:0][COLSUM_W-1:0] dev_hist_r;
   logic      [          1:0]                             leave_index;
   logic                                                  leave_valid;
-  logic                                                  censor_ref16;
+  logic                                                  censor_ref16_r;
 
   // Accumulate stage
   logic                                                  sums_valid_r;
@@ -75,14 +75,12 @@ module apv_detect_window
   logic      [    LANES-1:0][   SUM_W-1:0]               end_dev_r;
 
   // Look up the row settings of each stage
-  assign in_ref16     = i_ctx[i_beat.slot].detect.ref16;
-  assign in_censor    = i_ctx[i_beat.slot].detect.censor;
-  assign scale_ref16  = i_ctx[scale_beat_r.slot].detect.ref16;
-  assign censor_ref16 = i_ctx[censor_beat_r.slot].detect.ref16;
+  assign in_ref16  = i_ctx[i_beat.slot].detect.ref16;
+  assign in_censor = i_ctx[i_beat.slot].detect.censor;
 
   // Read the window end four beats back
-  assign lag_mean     = window_mean(end_sum_r[i_beat.cells.beat[1:0]], in_ref16);
-  assign lag_dev      = window_mean(end_dev_r[i_beat.cells.beat[1:0]], in_ref16);
+  assign lag_mean  = window_mean(end_sum_r[i_beat.cells.beat[1:0]], in_ref16);
+  assign lag_dev   = window_mean(end_dev_r[i_beat.cells.beat[1:0]], in_ref16);
 
   // Keep the prime means for the early beats of the row
   always_ff @(posedge i_clk) begin
@@ -117,6 +115,7 @@ module apv_detect_window
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       scale_beat_r  <= i_beat;
+      scale_ref16_r <= in_ref16;
       scale_mean_r  <= ref_mean;
       scale_dev_r   <= ref_dev;
       scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
@@ -151,7 +150,7 @@ module apv_detect_window
         accept[lane]     = scale_mean_r;
         accept_dev[lane] = scale_dev_r;
         if (run_nxt == RUN_W'(REPRIME_RUN)) begin
-          reprime_nxt = REPRIME_W'(ref_cells(scale_ref16));
+          reprime_nxt = REPRIME_W'(ref_cells(scale_ref16_r));
           run_nxt     = '0;
         end else begin
           run_nxt = run_nxt + 1'b1;
@@ -178,16 +177,17 @@ module apv_detect_window
 
   always_ff @(posedge i_clk) begin
     if (scale_valid_r) begin
-      censor_beat_r <= scale_beat_r;
-      accept_r      <= accept;
-      accept_dev_r  <= accept_dev;
+      censor_beat_r  <= scale_beat_r;
+      censor_ref16_r <= scale_ref16_r;
+      accept_r       <= accept;
+      accept_dev_r   <= accept_dev;
     end
   end
 
   // Subtract the cells leaving the window and form prefix sums
-  assign leave_index = censor_ref16 ? censor_beat_r.cells.beat[1:0]
+  assign leave_index = censor_ref16_r ? censor_beat_r.cells.beat[1:0]
                                     : censor_beat_r.cells.beat[1:0] - 2'd2;
-  assign leave_valid = censor_beat_r.cells.beat >= BEAT_W'(censor_ref16 ? 4 : 2);
+  assign leave_valid = censor_beat_r.cells.beat >= BEAT_W'(censor_ref16_r ? 4 : 2);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

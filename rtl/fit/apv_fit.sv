@@ -48,6 +48,7 @@ module apv_fit
   /* verilator lint_off UNUSEDSIGNAL */  // the frame bit is not used by the fitter
   eof_info_t                                   head_eof;
   /* verilator lint_on UNUSEDSIGNAL */
+  fit_eof_t                                    eof_out;
 
   // Front: cap and logarithms
   front_state_e                                front_state_r;
@@ -167,6 +168,10 @@ module apv_fit
                      + OPERAND_W'(head_peak.cross_pix[CROSS_CENTRE])
                      + OPERAND_W'(head_peak.cross_pix[CROSS_DOWN]);
 
+    eof_out.truncated = head_eof.truncated;
+    eof_out.fifo_drops = head_eof.fifo_drops;
+    eof_out.cap_drops = cap_drops_r;
+
     unique case (front_state_r)
       FRONT_IDLE: begin
         if (head_valid) begin
@@ -203,9 +208,7 @@ module apv_fit
               if (job_free) begin
                 head_pop = 1'b1;
                 job_load = 1'b1;
-                job_payload_nxt = OUT_PAYLOAD_W'({
-                  head_eof.truncated, head_eof.fifo_drops, cap_drops_r
-                });
+                job_payload_nxt = OUT_PAYLOAD_W'(eof_out);
               end
             end
             default: begin

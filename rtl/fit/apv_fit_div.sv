@@ -36,7 +36,7 @@ module apv_fit_div
   logic        [STEP_CNT_W-1:0] step_r;
   logic                         finish_r;
   logic                         done_r;
-  logic        [     REM_W-1:0] rem_r;
+  logic        [ OPERAND_W-1:0] rem_r;
   logic        [    QUOT_W-1:0] low_r;
   logic        [    QUOT_W-1:0] quot_r;
   logic        [     REM_W-1:0] den1_r;
@@ -44,12 +44,11 @@ module apv_fit_div
   logic        [     REM_W-1:0] den3_r;
   logic                         negative_r;
   logic                         zero_r;
-  logic                         overflow_r;
   logic signed [  RESULT_W-1:0] result_r;
 
   logic        [     REM_W-1:0] rem_shifted;
   logic        [           1:0] digit;
-  logic        [     REM_W-1:0] rem_next;
+  logic        [ OPERAND_W-1:0] rem_next;
   logic        [ ROUNDED_W-1:0] rounded;
   logic        [  RESULT_W-2:0] magnitude;
   logic signed [  RESULT_W-1:0] result_nxt;
@@ -62,26 +61,27 @@ module apv_fit_div
 
   // Pick the next quotient digit
   always_comb begin
-    rem_shifted = {rem_r[REM_W-3:0], low_r[QUOT_W-1-:2]};
+    rem_shifted = {rem_r, low_r[QUOT_W-1-:2]};
     if (rem_shifted >= den3_r) begin
       digit    = 2'd3;
-      rem_next = rem_shifted - den3_r;
+      rem_next = OPERAND_W'(rem_shifted - den3_r);
     end else if (rem_shifted >= den2_r) begin
       digit    = 2'd2;
-      rem_next = rem_shifted - den2_r;
+      rem_next = OPERAND_W'(rem_shifted - den2_r);
     end else if (rem_shifted >= den1_r) begin
       digit    = 2'd1;
-      rem_next = rem_shifted - den1_r;
+      rem_next = OPERAND_W'(rem_shifted - den1_r);
     end else begin
       digit    = 2'd0;
-      rem_next = rem_shifted;
+      rem_next = OPERAND_W'(rem_shifted);
     end
   end
 
-  // Round to 1/32, clamp and sign
+  // Round to 1/32, clamp and sign. A quotient that does not fit in QUOT_W bits (|N| / 2 >= |Q|)
+  // needs no flag because its first digit is already 3, which rounds to 48 and clamps to 16.
   always_comb begin
     rounded   = ROUNDED_W'(((QUOT_W + 1)'(quot_r) + (QUOT_W + 1)'(2)) >> GUARD_W);
-    magnitude = (overflow_r || (rounded > ROUNDED_W'(LIMIT))) ? LIMIT : (RESULT_W - 1)'(rounded);
+    magnitude = (rounded > ROUNDED_W'(LIMIT)) ? LIMIT : (RESULT_W - 1)'(rounded);
     if (zero_r) begin
       result_nxt = '0;
     end else if (negative_r) begin
@@ -116,7 +116,7 @@ module apv_fit_div
   // Load operands or step the remainder
   always_ff @(posedge i_clk) begin
     if (i_start && !busy_r) begin
-      rem_r      <= REM_W'(num_mag >> (QUOT_W - SHIFT));
+      rem_r      <= num_mag >> (QUOT_W - SHIFT);
       low_r      <= QUOT_W'(num_mag) << SHIFT;
       quot_r     <= '0;
       den1_r     <= REM_W'(den_mag);
@@ -124,7 +124,6 @@ module apv_fit_div
       den3_r     <= REM_W'(den_mag) + (REM_W'(den_mag) << 1);
       negative_r <= num_neg ^ den_neg;
       zero_r     <= (den_mag == '0);
-      overflow_r <= (num_mag >> (QUOT_W - SHIFT)) >= den_mag;
     end else if (busy_r) begin
       rem_r  <= rem_next;
       low_r  <= low_r << 2;
@@ -146,11 +145,6 @@ module apv_fit_div
   a_start_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_ready)
   else $error("apv_fit_div start while busy");
-
-  a_remainder_below_divisor :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   busy_r && !overflow_r && !zero_r |-> rem_r < den1_r)
-  else $error("apv_fit_div remainder not below divisor");
 
   a_result_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -107,6 +107,7 @@ module apv_ingest
   logic          [ERROR_PEND_W-1:0]             error_pend_r;
   logic          [ERROR_PEND_W-1:0]             error_total;
   logic                                         frame_event;
+  stat_evt_t                                    stat_r;
 
   // Accept every beat outside reset, from the first cycle after it
   assign o_pix_tready = i_rst_n;
@@ -121,7 +122,9 @@ module apv_ingest
   assign open_good = open_beat && !open_break;
   assign fill_now = open_break && (line_r != '0);
 
-  // Check that the zero row still to run ends before the new frame's second line
+  // Ignore a start of frame, as an input error, when the zero row still to run could meet
+  // the new frame's second line. Both need the buffer read port and the cells output, and
+  // this only happens when a narrower frame follows with too little blanking.
   assign new_cols = BEAT_W'(i_cfg_next.geom.width >> 2);
 
   always_comb begin
@@ -373,7 +376,7 @@ module apv_ingest
   assign o_cells_valid = cells_valid_r;
   assign o_cells = cells_r;
 
-  // Count input errors, spreading two in one beat over two cycles
+  // Count input errors, spreading two in one beat over two cycles, and register the events
   assign error_count = 2'(open_break) + 2'(new_break) + 2'(sof_conflict)
                      + 2'(accept && !i_pix_tuser && (state_r == INGEST_IDLE) && armed_r);
   assign error_total = error_pend_r + ERROR_PEND_W'(error_count);
@@ -386,11 +389,16 @@ module apv_ingest
     end
   end
 
-  always_comb begin
-    o_stat             = '0;
-    o_stat.frame       = frame_event;
-    o_stat.input_error = error_total != '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+    end else begin
+      stat_r.frame       <= frame_event;
+      stat_r.input_error <= error_total != '0;
+    end
   end
+
+  assign o_stat = stat_r;
 
 `ifndef SYNTHESIS
   // Only one source evaluates per cycle

@@ -47,41 +47,41 @@ module apv_pstore
   localparam int unsigned RAMS = SLOTS * ARRAYS;
 
   // Fill path
-  slot_desc_t [SLOTS-1:0]                  desc;
-  logic       [SLOTS-1:0][ ACROSS_W-1:0]   bins_across;
-  logic       [SLOTS-1:0][   DOWN_W-1:0]   bins_down;
-  logic       [SLOTS-1:0]                  slot_filling;
-  logic       [ SLOT_W-1:0]                fill_slot;
-  logic                                    fill_rec_we;
-  logic       [REC_ADDR_W-1:0]             fill_rec_addr;
-  prec_t                                   fill_rec_wdata;
-  logic                                    fill_head_we;
-  logic       [HEAD_ADDR_W-1:0]            fill_head_addr;
-  head_t                                   fill_head_wdata;
+  slot_desc_t [      SLOTS-1:0]                  desc;
+  logic       [      SLOTS-1:0][   ACROSS_W-1:0] bins_across;
+  logic       [      SLOTS-1:0][     DOWN_W-1:0] bins_down;
+  logic       [      SLOTS-1:0]                  slot_filling;
+  logic       [     SLOT_W-1:0]                  fill_slot;
+  logic                                          fill_rec_we;
+  logic       [ REC_ADDR_W-1:0]                  fill_rec_addr;
+  prec_t                                         fill_rec_wdata;
+  logic                                          fill_head_we;
+  logic       [HEAD_ADDR_W-1:0]                  fill_head_addr;
+  head_t                                         fill_head_wdata;
 
   // Port decode and arbitration
-  logic       [PORTS-1:0][ SLOT_W-1:0]     port_slot;
-  logic       [PORTS-1:0][        1:0]     port_array;
-  logic       [PORTS-1:0]                  port_outside;
-  logic       [PORTS-1:0]                  port_needs_ram;
-  logic       [PORTS-1:0]                  port_granted;
-  logic       [PORTS-1:0]                  port_accept;
-  logic       [PORTS-1:0][HEAD_ADDR_W-1:0] port_head_addr;
-  logic       [PORTS-1:0][ REC_ADDR_W-1:0] port_rec_addr;
-  logic       [ RAMS-1:0][      PORTS-1:0] ram_request;
-  logic       [ RAMS-1:0][      PORTS-1:0] ram_grant;
+  logic       [      PORTS-1:0][     SLOT_W-1:0] port_slot;
+  logic       [      PORTS-1:0][            1:0] port_array;
+  logic       [      PORTS-1:0]                  port_outside;
+  logic       [      PORTS-1:0]                  port_needs_ram;
+  logic       [      PORTS-1:0]                  port_granted;
+  logic       [      PORTS-1:0]                  port_accept;
+  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0] port_head_addr;
+  logic       [      PORTS-1:0][ REC_ADDR_W-1:0] port_rec_addr;
+  logic       [       RAMS-1:0][      PORTS-1:0] ram_request;
+  logic       [       RAMS-1:0][      PORTS-1:0] ram_grant;
 
   // Read data and response pipeline
-  head_t      [SLOTS-1:0]                  head_rdata;
-  prec_t      [SLOTS-1:0]                  rec_rdata;
-  logic       [SLOTS-1:0]                  link_rdata;
-  logic       [PORTS-1:0]                  rsp1_valid_r;
-  ps_op_e     [PORTS-1:0]                  rsp1_op_r;
-  logic       [PORTS-1:0][ SLOT_W-1:0]     rsp1_slot_r;
-  logic       [PORTS-1:0]                  rsp1_outside_r;
-  ps_rsp_t    [PORTS-1:0]                  rsp_nxt;
-  logic       [PORTS-1:0]                  rsp_valid_r;
-  ps_rsp_t    [PORTS-1:0]                  rsp_r;
+  head_t      [      SLOTS-1:0]                  head_rdata;
+  prec_t      [      SLOTS-1:0]                  rec_rdata;
+  logic       [      SLOTS-1:0]                  link_rdata;
+  logic       [      PORTS-1:0]                  rsp1_valid_r;
+  ps_op_e     [      PORTS-1:0]                  rsp1_op_r;
+  logic       [      PORTS-1:0][     SLOT_W-1:0] rsp1_slot_r;
+  logic       [      PORTS-1:0]                  rsp1_outside_r;
+  ps_rsp_t    [      PORTS-1:0]                  rsp_nxt;
+  logic       [      PORTS-1:0]                  rsp_valid_r;
+  ps_rsp_t    [      PORTS-1:0]                  rsp_r;
 
   // Bin row times the bins across the largest frame, as shifted copies of the row
   function automatic logic [HEAD_ADDR_W-1:0] bin_address(input logic [BINY_W-1:0] by,
@@ -336,8 +336,9 @@ module apv_pstore
     else $error("apv_pstore response missing two cycles after a read");
 
     a_rsp_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_rsp_valid[port] |-> $past(port_accept[port] && (i_req[port].op != PS_SET), 2))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[port] |-> $past(
+        port_accept[port] && (i_req[port].op != PS_SET), 2
+    ))
     else $error("apv_pstore response without a read two cycles earlier");
 
   end

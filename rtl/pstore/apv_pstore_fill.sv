@@ -22,20 +22,20 @@ module apv_pstore_fill
     input  fit_out_t i_in,
 
     // Slot descriptors and geometry in bins
-    output slot_desc_t [SLOTS-1:0]               o_desc,
-    output logic       [SLOTS-1:0][ACROSS_W-1:0] o_bins_across,
-    output logic       [SLOTS-1:0][  DOWN_W-1:0] o_bins_down,
-    output logic                                 o_close_valid,
-    output logic       [  SLOT_W-1:0]            o_close_slot,
+    output slot_desc_t [ SLOTS-1:0]               o_desc,
+    output logic       [ SLOTS-1:0][ACROSS_W-1:0] o_bins_across,
+    output logic       [ SLOTS-1:0][  DOWN_W-1:0] o_bins_down,
+    output logic                                  o_close_valid,
+    output logic       [SLOT_W-1:0]               o_close_slot,
 
     // Writes into the filling slot
-    output logic [     SLOT_W-1:0] o_fill_slot,
-    output logic                   o_rec_we,
-    output logic [ REC_ADDR_W-1:0] o_rec_addr,
-    output prec_t                  o_rec_wdata,
-    output logic                   o_head_we,
-    output logic [HEAD_ADDR_W-1:0] o_head_addr,
-    output head_t                  o_head_wdata
+    output logic  [     SLOT_W-1:0] o_fill_slot,
+    output logic                    o_rec_we,
+    output logic  [ REC_ADDR_W-1:0] o_rec_addr,
+    output prec_t                   o_rec_wdata,
+    output logic                    o_head_we,
+    output logic  [HEAD_ADDR_W-1:0] o_head_addr,
+    output head_t                   o_head_wdata
 );
 
   localparam int unsigned PAYLOAD_W = $bits(frame_ctx_t);
@@ -45,55 +45,56 @@ module apv_pstore_fill
   localparam int unsigned BIN_POS_LSB = OFF_W;
 
   // Held entry
-  logic                                held_valid_r;
-  entry_kind_e                         held_kind_r;
-  logic        [       PAYLOAD_W-1:0]  held_payload_r;
-  frame_ctx_t                          held_ctx;
-  fit_rec_t                            held_rec;
-  fit_eof_t                            held_eof;
-  logic        [           POS_W-1:0]  close_y;
-  logic        [          DOWN_W-1:0]  close_row;
+  logic                                          held_valid_r;
+  entry_kind_e                                   held_kind_r;
+  logic        [  PAYLOAD_W-1:0]                 held_payload_r;
+  frame_ctx_t                                    held_ctx;
+  fit_rec_t                                      held_rec;
+  fit_eof_t                                      held_eof;
+  logic        [      POS_W-1:0]                 close_y;
+  logic        [     DOWN_W-1:0]                 close_row;
 
   // Open frame
-  logic                                frame_open_r;
-  logic        [          SLOT_W-1:0]  fill_slot_r;
-  logic        [         COUNT_W-1:0]  count_r;
-  logic        [        ACROSS_W-1:0]  bins_across_r;
-  logic        [          DOWN_W-1:0]  bins_down_r;
-  logic        [          DOWN_W-1:0]  low_row_r;
-  logic        [     HEAD_ADDR_W-1:0]  row_base_r;
-  logic        [           COL_W-1:0]  col_r;
-  head_t       [1:0][MAX_BINS_X-1:0]   bank_r;
+  logic                                          frame_open_r;
+  logic        [     SLOT_W-1:0]                 fill_slot_r;
+  logic        [    COUNT_W-1:0]                 count_r;
+  logic        [   ACROSS_W-1:0]                 bins_across_r;
+  logic        [     DOWN_W-1:0]                 bins_down_r;
+  logic        [     DOWN_W-1:0]                 low_row_r;
+  logic        [HEAD_ADDR_W-1:0]                 row_base_r;
+  logic        [      COL_W-1:0]                 col_r;
+  head_t       [            1:0][MAX_BINS_X-1:0] bank_r;
 
   // Descriptors
-  slot_desc_t  [           SLOTS-1:0]  desc_r;
-  logic        [SLOTS-1:0][ACROSS_W-1:0] slot_across_r;
-  logic        [SLOTS-1:0][  DOWN_W-1:0] slot_down_r;
-  logic                                close_valid_r;
-  logic        [          SLOT_W-1:0]  close_slot_r;
+  slot_desc_t  [      SLOTS-1:0]                 desc_r;
+  logic        [      SLOTS-1:0][  ACROSS_W-1:0] slot_across_r;
+  logic        [      SLOTS-1:0][    DOWN_W-1:0] slot_down_r;
+  logic                                          close_valid_r;
+  logic        [     SLOT_W-1:0]                 close_slot_r;
 
   // Decisions on the held entry
-  logic                                is_sof;
-  logic                                is_peak;
-  logic                                is_eof;
-  logic                                peak_stores;
-  logic                                head_write;
-  logic                                row_last_col;
-  logic                                consume;
-  logic                                store;
-  logic                                start;
-  logic                                finish;
-  logic        [          BINX_W-1:0]  rec_bx;
-  logic        [          BINY_W-1:0]  rec_by;
-  head_t                               rec_head;
-  logic        [        ACROSS_W-1:0]  ctx_across;
-  logic        [          DOWN_W-1:0]  ctx_down;
+  logic                                          is_sof;
+  logic                                          is_peak;
+  logic                                          is_eof;
+  logic                                          peak_stores;
+  logic                                          head_write;
+  logic                                          row_last_col;
+  logic                                          consume;
+  logic                                          store;
+  logic                                          start;
+  logic                                          finish;
+  logic        [     BINX_W-1:0]                 rec_bx;
+  logic        [     BINY_W-1:0]                 rec_by;
+  head_t                                         rec_head;
+  logic        [   ACROSS_W-1:0]                 ctx_across;
+  logic        [     DOWN_W-1:0]                 ctx_down;
 
   assign held_ctx = frame_ctx_t'(held_payload_r);
   assign held_rec = fit_rec_t'(held_payload_r[FIT_REC_W-1:0]);
   assign held_eof = fit_eof_t'(held_payload_r[FIT_EOF_W-1:0]);
 
-  // Find the lowest bin row the held peak can still reach
+  // A fit moves a peak by half a pixel at most, so no later record
+  // falls in a bin row above this one
   assign close_y = (held_rec.y < POS_W'(32)) ? '0 : held_rec.y - POS_W'(32);
   assign close_row = DOWN_W'(close_y >> OFF_W);
 
@@ -259,7 +260,9 @@ module apv_pstore_fill
 `ifndef SYNTHESIS
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_in_valid && !o_in_ready |=> i_in_valid && $stable(i_in))
+      i_in_valid && !o_in_ready |=> i_in_valid && $stable(
+      i_in
+  ))
   else $error("apv_pstore_fill input changed while stalled");
 
   a_count_bound :
@@ -286,8 +289,7 @@ module apv_pstore_fill
   else $error("apv_pstore_fill record for a closed or unopened bin row");
 
   a_record_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      store |-> {1'b0, rec_bx} < bins_across_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> {1'b0, rec_bx} < bins_across_r)
   else $error("apv_pstore_fill record outside the frame width");
 
   a_close_after_heads :
@@ -296,8 +298,9 @@ module apv_pstore_fill
   else $error("apv_pstore_fill frame closed before its last head write");
 
   a_close_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_close_valid |-> !$past(o_head_we) && desc_r[o_close_slot].state == SLOT_CLOSED)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close_valid |-> !$past(
+      o_head_we
+  ) && desc_r[o_close_slot].state == SLOT_CLOSED)
   else $error("apv_pstore_fill close pulse without a closed slot");
 `endif
 

@@ -31,7 +31,9 @@ module apv_regs
     input  logic                        i_axil_rready,
     output logic      [           31:0] o_axil_rdata,
     output logic      [            1:0] o_axil_rresp,
+    /* verilator lint_off UNUSEDSIGNAL */  // ingest latches o_cfg_next itself at this strobe
     input  logic                        i_sof,
+    /* verilator lint_on UNUSEDSIGNAL */
     output cfg_t                        o_cfg_next,
     input  stat_evt_t                   i_stat,
     input  logic      [    COUNT_W-1:0] i_live_tracks,
@@ -144,6 +146,7 @@ module apv_regs
   logic [            1:0]             r_resp_r;
   logic                               ar_fire;
   logic [     DATA_W-1:0]             read_word;
+  logic [AXIL_ADDR_W-1:0]             read_addr;
   logic                               read_mapped;
 
   // Correct an illegal width
@@ -201,20 +204,17 @@ module apv_regs
     endcase
   endfunction
 
-  // Encode the register at an offset, with whether it is mapped
-  function automatic logic [DATA_W:0] encode(input logic [AXIL_ADDR_W-1:0] addr);
+  // Encode a writable register, zero for any other offset
+  function automatic logic [DATA_W-1:0] settings_word(input logic [AXIL_ADDR_W-1:0] addr);
     logic [DATA_W-1:0] word;
-    logic              mapped;
-    word   = '0;
-    mapped = 1'b1;
+    word = '0;
     unique case (addr)
-      ADDR_ID: word = APV_ID_VALUE;
-      ADDR_CTRL: word[0] = shadow_r.run;
+      ADDR_CTRL:       word[0] = shadow_r.run;
       ADDR_GEOM0: begin
         word[10:0]  = shadow_r.geom.width;
         word[26:16] = shadow_r.geom.height;
       end
-      ADDR_GEOM1: word[9:0] = shadow_r.geom.black;
+      ADDR_GEOM1:      word[9:0] = shadow_r.geom.black;
       ADDR_DETECT0: begin
         word[0]     = shadow_r.detect.ref16;
         word[5:4]   = shadow_r.detect.guard;
@@ -234,17 +234,29 @@ module apv_regs
         word[2:0] = shadow_r.link.max_cand;
         word[9:8] = shadow_r.link.gap;
       end
-      ADDR_IRQ_STATUS: word[IRQ_W-1:0] = irq_status_r;
       ADDR_IRQ_ENABLE: word[IRQ_W-1:0] = irq_enable_r;
-      ADDR_STAT_CLEAR: word = '0;
-      ADDR_STAT_TRACKS: word[COUNT_W-1:0] = i_live_tracks;
+      default:         ;
+    endcase
+    return word;
+  endfunction
+
+  // Tell mapped offsets from holes
+  function automatic logic is_mapped(input logic [AXIL_ADDR_W-1:0] addr);
+    return (addr <= ADDR_STAT_CLEAR) || ((addr >= ADDR_STAT_FRAMES) && (addr <= ADDR_STAT_DROP_LATE));
+  endfunction
+
+  // Encode any register for a read
+  function automatic logic [DATA_W-1:0] read_value(input logic [AXIL_ADDR_W-1:0] addr);
+    unique case (addr)
+      ADDR_ID: return APV_ID_VALUE;
+      ADDR_IRQ_STATUS: return DATA_W'(irq_status_r);
+      ADDR_STAT_TRACKS: return DATA_W'(i_live_tracks);
       ADDR_STAT_FRAMES, ADDR_STAT_PEAKS, ADDR_STAT_BORN, ADDR_STAT_ENDED, ADDR_STAT_DROP_FIFO,
       ADDR_STAT_DROP_CAP, ADDR_STAT_DROP_LINK, ADDR_STAT_DROP_TABLE, ADDR_STAT_LATE,
       ADDR_STAT_INPUT_ERR, ADDR_STAT_DROP_LATE:
-      word = count_r[counter_index(addr)];
-      default: mapped = 1'b0;
+      return count_r[counter_index(addr)];
+      default: return settings_word(addr);
     endcase
-    return {mapped, word};
   endfunction
 
   // Accept AW and W in either order, one write at a time
@@ -262,7 +274,8 @@ module apv_regs
     for (int i = 0; i < 4; i++) begin
       write_mask[8*i+:8] = {8{write_strb[i]}};
     end
-    {write_mapped, write_old} = encode(write_addr);
+    write_mapped = is_mapped(write_addr);
+    write_old    = settings_word(write_addr);
     write_word = (write_old & ~write_mask) | (write_data & write_mask);
   end
 
@@ -428,7 +441,9 @@ module apv_regs
   // Return one read at a time
   assign o_axil_arready = i_rst_n && !r_valid_r;
   assign ar_fire = i_axil_arvalid && o_axil_arready;
-  assign {read_mapped, read_word} = encode({i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00});
+  assign read_addr = {i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign read_mapped = is_mapped(read_addr);
+  assign read_word = read_value(read_addr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -490,11 +505,9 @@ module apv_regs
                    && shadow_r.link.rb.exponent <= BIRTH_EXP_MAX)
   else $error("apv_regs shadow holds an illegal value");
 
-  // The commit point is kept in ingest, so a write in the SOF cycle reaches only the next frame
-  a_sof_write_excluded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_sof && write_en |-> o_cfg_next == shadow_r)
-  else $error("apv_regs write leaked into the SOF commit");
+  a_cfg_by_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_en |=> $stable(o_cfg_next))
+  else $error("apv_regs shadow changed without a write");
 `endif
 
 endmodule

@@ -275,7 +275,7 @@ module apv_search
     end
   end
 
-  // Hold results back in the abort cycle, so no aborted job completes
+  // Hold results back in the abort cycle to avoid completing an aborted job
   assign o_claim_valid = claim_valid_r && !i_abort;
   assign o_claim       = claim_r;
   assign o_birth_valid = birth_valid_r && !i_abort;

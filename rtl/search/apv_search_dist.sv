@@ -6,17 +6,20 @@ module apv_search_dist
 #(
     parameter int unsigned CONTEXTS = SEARCH_CONTEXTS
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_flush,
-    input  logic                       i_valid,
-    input  sample_t                    i_sample,
-    input  logic signed [     Q_W-1:0] i_qx,
-    input  logic signed [     Q_W-1:0] i_qy,
-    output logic                       o_valid,
-    output sample_t                    o_sample,
-    output logic        [ DIST2_W-1:0] o_dist2,
-    output logic        [CONTEXTS-1:0] o_busy
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_flush,
+    input  logic                         i_valid,
+    input  sample_t                      i_sample,
+    input  logic signed [       Q_W-1:0] i_qx,
+    input  logic signed [       Q_W-1:0] i_qy,
+    output logic                         o_valid,
+    output sample_t                      o_sample,
+    output logic        [   DIST2_W-1:0] o_dist2,
+    output logic        [  CONTEXTS-1:0] o_busy,
+    output logic                         o_ahead_valid,
+    output logic        [     CTX_W-1:0] o_ahead_ctx,
+    output logic        [CAND_SEL_W-1:0] o_ahead_sel
 );
 
   localparam int unsigned STAGES = 5;
@@ -71,9 +74,14 @@ module apv_search_dist
     dist2_r    <= DIST2_W'(square_x_r) + DIST2_W'(square_y_r);
   end
 
-  assign o_valid  = valid_r[STAGES-1];
+  assign o_valid = valid_r[STAGES-1];
   assign o_sample = sample_r[STAGES-1];
-  assign o_dist2  = dist2_r;
+  assign o_dist2 = dist2_r;
+
+  // Show the next sample a cycle early, so its context can be read ahead
+  assign o_ahead_valid = valid_r[STAGES-2];
+  assign o_ahead_ctx    = sample_r[STAGES-2].ctx;
+  assign o_ahead_sel    = sample_r[STAGES-2].sel;
 
   // Flag contexts that still have samples in flight
   always_comb begin
@@ -90,6 +98,12 @@ module apv_search_dist
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> {1'b0, i_sample.ctx} < (CTX_W + 1)'(CONTEXTS))
   else $error("apv_search_dist sample from a context that does not exist");
+
+  a_context_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[STAGES-1] && valid_r[STAGES-2]
+      |-> sample_r[STAGES-1].ctx != sample_r[STAGES-2].ctx)
+  else $error("apv_search_dist two samples of one context in adjacent stages");
 
   a_flush_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> valid_r == '0)

@@ -58,9 +58,19 @@ module apv_search_lane
   logic        [        INDEX_W-1:0] issue_index;
   logic                              compute_valid;
   logic        [        INDEX_W-1:0] compute_index;
+  logic        [       CONTEXTS-1:0] compute_open;
+  logic                              pick_valid;
+  logic        [        INDEX_W-1:0] pick_index;
+  logic                              pick_valid_r;
+  logic        [        INDEX_W-1:0] pick_index_r;
   logic                              finish_valid;
   logic        [        INDEX_W-1:0] finish_index;
   logic                              issue_take;
+  ps_req_t                           request;
+  logic                              request_valid_r;
+  ps_req_t                           request_r;
+  logic        [          CTX_W-1:0] request_ctx_r;
+  logic                              request_sent;
   logic                              finish_take;
   logic                              accept;
   logic                              pending_any;
@@ -77,6 +87,11 @@ module apv_search_lane
   sample_t                           dist_sample;
   logic        [        DIST2_W-1:0] dist2;
   logic        [       CONTEXTS-1:0] busy;
+  logic                              ahead_valid;
+  logic        [          CTX_W-1:0] ahead_ctx;
+  logic        [     CAND_SEL_W-1:0] ahead_sel;
+  logic        [        INDEX_W-1:0] ahead_index;
+  keys_t                             dist_keys_r;
 
   // Frame number and geometry are handled above the lanes
   logic                              unused_ctx;
@@ -128,16 +143,39 @@ module apv_search_lane
       .o_index  (issue_index)
   );
 
+  // Pick the next arithmetic step a cycle ahead to keep the arbiter out of the adder path
+  always_comb begin
+    compute_open = compute_request;
+    if (pick_valid_r) begin
+      compute_open[pick_index_r] = 1'b0;
+    end
+  end
+
   apv_search_arb #(
       .N(CONTEXTS)
   ) u_compute_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_request(compute_request),
-      .i_advance(compute_valid),
-      .o_valid  (compute_valid),
-      .o_index  (compute_index)
+      .i_request(compute_open),
+      .i_advance(pick_valid),
+      .o_valid  (pick_valid),
+      .o_index  (pick_index)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_valid && !i_abort;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_index_r <= pick_index;
+  end
+
+  assign compute_valid = pick_valid_r && compute_request[pick_index_r];
+  assign compute_index = pick_index_r;
 
   apv_search_arb #(
       .N(CONTEXTS)
@@ -150,38 +188,59 @@ module apv_search_lane
       .o_index  (finish_index)
   );
 
-  // Drive the store request of the granted context
+  // Form the store request of the granted context
   always_comb begin
-    o_ps_req_valid = issue_valid;
-    o_ps_req       = '0;
+    request = '0;
     unique case (ctx_r[issue_index].frame)
-      WALK_K:  o_ps_req.slot = i_ctx.slot_k;
-      WALK_K1: o_ps_req.slot = i_ctx.slot_k1;
-      default: o_ps_req.slot = i_ctx.slot_k2;
+      WALK_K:  request.slot = i_ctx.slot_k;
+      WALK_K1: request.slot = i_ctx.slot_k1;
+      default: request.slot = i_ctx.slot_k2;
     endcase
     if (ctx_r[issue_index].state == CTX_HEAD) begin
-      o_ps_req.op   = PS_HEAD;
-      o_ps_req.addr = {ctx_r[issue_index].by, ctx_r[issue_index].bx};
+      request.op   = PS_HEAD;
+      request.addr = {ctx_r[issue_index].by, ctx_r[issue_index].bx};
     end else if (ctx_r[issue_index].state == CTX_REC) begin
-      o_ps_req.op   = PS_REC;
-      o_ps_req.addr = ctx_r[issue_index].index;
+      request.op   = PS_REC;
+      request.addr = ctx_r[issue_index].index;
     end else begin
-      o_ps_req.op   = PS_LINKED;
-      o_ps_req.slot = i_ctx.slot_k;
-      o_ps_req.addr = ctx_r[issue_index].cand[ctx_r[issue_index].sel].index;
+      request.op   = PS_LINKED;
+      request.slot = i_ctx.slot_k;
+      request.addr = ctx_r[issue_index].cand[ctx_r[issue_index].sel].index;
     end
   end
 
-  assign issue_take = issue_valid && i_ps_req_ready;
+  // Register the request, so the store sees it straight from a flop
+  assign request_sent = request_valid_r && i_ps_req_ready;
+  assign issue_take   = issue_valid && (!request_valid_r || i_ps_req_ready) && !i_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      request_valid_r <= 1'b0;
+    end else if (issue_take) begin
+      request_valid_r <= 1'b1;
+    end else if (i_ps_req_ready) begin
+      request_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_take) begin
+      request_r     <= request;
+      request_ctx_r <= CTX_W'(issue_index);
+    end
+  end
+
+  assign o_ps_req_valid = request_valid_r;
+  assign o_ps_req       = request_r;
 
   // Track requests until their responses return
   always_comb begin
     pending_nxt = {pending_r[PS_READ_LATENCY-2:0], pending_t'('0)};
-    if (issue_take) begin
+    if (request_sent) begin
       pending_nxt[0].valid = 1'b1;
       pending_nxt[0].stale = i_abort;
-      pending_nxt[0].ctx   = CTX_W'(issue_index);
-      pending_nxt[0].op    = o_ps_req.op;
+      pending_nxt[0].ctx   = request_ctx_r;
+      pending_nxt[0].op    = request_r.op;
     end
     if (i_abort) begin
       for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
@@ -224,18 +283,40 @@ module apv_search_lane
   apv_search_dist #(
       .CONTEXTS(CONTEXTS)
   ) u_dist (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flush (i_abort),
-      .i_valid (sample_valid),
-      .i_sample(sample),
-      .i_qx    (sample_qx),
-      .i_qy    (sample_qy),
-      .o_valid (dist_valid),
-      .o_sample(dist_sample),
-      .o_dist2 (dist2),
-      .o_busy  (busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_abort),
+      .i_valid      (sample_valid),
+      .i_sample     (sample),
+      .i_qx         (sample_qx),
+      .i_qy         (sample_qy),
+      .o_valid      (dist_valid),
+      .o_sample     (dist_sample),
+      .o_dist2      (dist2),
+      .o_busy       (busy),
+      .o_ahead_valid(ahead_valid),
+      .o_ahead_ctx  (ahead_ctx),
+      .o_ahead_sel  (ahead_sel)
   );
+
+  // Read the candidate keys of the next update from a register. A context issues at most one
+  // read every four cycles, so its keys cannot change between this capture and the update.
+  assign ahead_index = ahead_ctx[INDEX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (ahead_valid) begin
+      dist_keys_r.count       <= ctx_r[ahead_index].count;
+      dist_keys_r.floor_valid <= ctx_r[ahead_index].floor_valid;
+      dist_keys_r.floor_dist  <= ctx_r[ahead_index].floor_dist;
+      dist_keys_r.floor_index <= ctx_r[ahead_index].floor_index;
+      for (int slot = 0; slot < CAND_N; slot++) begin
+        dist_keys_r.distance[slot] <= ctx_r[ahead_index].cand[slot].distance;
+        dist_keys_r.index[slot]    <= ctx_r[ahead_index].cand[slot].index;
+      end
+      dist_keys_r.matched <= ctx_r[ahead_index].cand[ahead_sel].matched;
+      dist_keys_r.cost    <= ctx_r[ahead_index].cand[ahead_sel].cost;
+    end
+  end
 
   // Hand the chosen finished context to ranking
   always_comb begin
@@ -297,6 +378,7 @@ module apv_search_lane
       .i_dist_valid   (dist_valid),
       .i_dist_sample  (dist_sample),
       .i_dist2        (dist2),
+      .i_dist_keys    (dist_keys_r),
       .i_finish_take  (finish_take),
       .i_finish_index (finish_index),
       .o_ctx_nxt      (ctx_nxt)
@@ -312,7 +394,7 @@ module apv_search_lane
     end
   end
 
-  // Count stale responses as work, so nothing new meets them
+  // Stay busy until stale responses have drained, because a new job must not meet them
   always_comb begin
     pending_any = 1'b0;
     for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
@@ -320,7 +402,7 @@ module apv_search_lane
     end
   end
 
-  assign o_idle = (&free_mask) && !pending_any && rank_empty;
+  assign o_idle = (&free_mask) && !request_valid_r && !pending_any && rank_empty;
 
 `ifndef SYNTHESIS
   logic [CONTEXTS-1:0] waiting;
@@ -341,11 +423,17 @@ module apv_search_lane
       response_live |-> waiting[response_index])
   else $error("apv_search_lane response for a context that is not waiting");
 
-  a_one_wait_per_context :
+  a_sender_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_take |-> !(pending_r[0].valid && !pending_r[0].stale
-                       && pending_r[0].ctx == CTX_W'(issue_index)))
-  else $error("apv_search_lane second request from one context");
+      request_sent && !i_abort |-> waiting[request_ctx_r[INDEX_W-1:0]])
+  else $error("apv_search_lane request sent for a context that is not waiting");
+
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ps_req_valid && !i_ps_req_ready && !i_abort |=> o_ps_req_valid && $stable(
+      o_ps_req
+  ))
+  else $error("apv_search_lane store request changed before it was taken");
 
   a_context_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) response.valid
@@ -360,6 +448,11 @@ module apv_search_lane
   a_compute_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) compute_valid |-> !busy[compute_index])
   else $error("apv_search_lane arithmetic step on a context with distances in flight");
+
+  a_pick_still_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> compute_request[pick_index_r])
+  else $error("apv_search_lane picked context left its arithmetic state");
 
   a_response_not_computed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,7 +17,7 @@ package apv_search_pkg;
   localparam int unsigned RADIUS_W = 10;
   localparam int unsigned BIN_COORD_W = Q_W - OFF_W;
 
-  // Walked records lie within 511 + radius of the centre, so 11 bits hold every useful delta
+  // Walked records lie within 511 + radius of the centre, which 11 bits of delta cover
   localparam int unsigned DELTA_W = 11;
   localparam int unsigned SQUARE_W = 2 * DELTA_W;
   localparam int unsigned DIST2_W = SQUARE_W + 1;
@@ -91,6 +91,18 @@ package apv_search_pkg;
     logic                    found;
     cand_t [CAND_N-1:0]      cand;
   } ctx_t;
+
+  // Candidate keys of one context, captured a stage ahead of its list update
+  typedef struct packed {
+    logic [CAND_COUNT_W-1:0]             count;
+    logic                                floor_valid;
+    logic [BIRTH_DIST_W-1:0]             floor_dist;
+    logic [PART_W-1:0]                   floor_index;
+    logic [CAND_N-1:0][BIRTH_DIST_W-1:0] distance;
+    logic [CAND_N-1:0][PART_W-1:0]       index;
+    logic                                matched;
+    logic [DIST_W-1:0]                   cost;
+  } keys_t;
 
   // Record read back during a walk, on its way to the distance pipeline
   typedef struct packed {

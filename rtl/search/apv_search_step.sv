@@ -42,6 +42,7 @@ module apv_search_step
     input logic                  i_dist_valid,
     input sample_t               i_dist_sample,
     input logic    [DIST2_W-1:0] i_dist2,
+    input keys_t                 i_dist_keys,
 
     // Result taken by ranking
     input logic               i_finish_take,
@@ -57,7 +58,7 @@ module apv_search_step
   logic [CAND_COUNT_W-1:0] track_cap;
   logic                    unused_particle;
 
-  // Births find their particle by position, so its index is not needed
+  // Births find their particle by position and never use its index
   assign unused_particle = ^i_job.particle;
 
   // Clamp max_cand into 1 to 4
@@ -79,7 +80,7 @@ module apv_search_step
       updated.sel   = owner.sel + 1'b1;
       updated.state = CTX_LINK;
     end else if (owner.count == CAND_COUNT_W'(CAND_N)) begin
-      // Every kept orphan failed, so walk again for the ones after the last
+      // Walk again for the orphans beyond the last one kept, because every kept one failed
       updated.floor_valid = 1'b1;
       updated.floor_dist  = owner.cand[CAND_N-1].distance;
       updated.floor_index = owner.cand[CAND_N-1].index;
@@ -166,6 +167,7 @@ module apv_search_step
     logic in_range;
     logic [RADIUS_W-1:0] radius;
     cand_t fresh;
+    cand_t [CAND_N-1:0] shifted;
     logic [POS_W-1:0] chosen_x;
     logic [POS_W-1:0] chosen_y;
     logic chosen_matched;
@@ -180,6 +182,7 @@ module apv_search_step
     in_range       = 1'b0;
     radius         = '0;
     fresh          = '0;
+    shifted        = '0;
     chosen_x       = '0;
     chosen_y       = '0;
     chosen_matched = 1'b0;
@@ -257,7 +260,7 @@ module apv_search_step
 
     // Keep the nearest candidates, or the best continuation
     if (i_dist_valid) begin
-      owner = i_ctx_r[i_dist_sample.ctx[INDEX_W-1:0]];
+      shifted = i_ctx_r[i_dist_sample.ctx[INDEX_W-1:0]].cand;
       if (i_dist_sample.phase == PHASE_COLLECT) begin
         if (i_dist_sample.kind == JOB_TRACK) begin
           limit = BIRTH_DIST_W'(i_r1_sq);
@@ -276,32 +279,30 @@ module apv_search_step
         fresh.amp      = i_dist_sample.amp;
         fresh.sat      = i_dist_sample.sat;
         fresh.fallback = i_dist_sample.fallback;
-        if (owner.floor_valid && order <= {owner.floor_dist, owner.floor_index}) begin
+        if (i_dist_keys.floor_valid && order <= {i_dist_keys.floor_dist, i_dist_keys.floor_index}) begin
           in_range = 1'b0;
         end
         position = CAND_COUNT_W'(CAND_N);
         for (int slot = CAND_N - 1; slot >= 0; slot--) begin
-          if (CAND_COUNT_W'(slot) >= owner.count
-              || order < {owner.cand[slot].distance, owner.cand[slot].index}) begin
+          if (CAND_COUNT_W'(slot) >= i_dist_keys.count
+              || order < {i_dist_keys.distance[slot], i_dist_keys.index[slot]}) begin
             position = CAND_COUNT_W'(slot);
           end
         end
         if (in_range && position < cap) begin
-          updated = owner;
-          for (int slot = 1; slot < CAND_N; slot++) begin
+          for (int slot = CAND_N - 1; slot >= 1; slot--) begin
             if (CAND_COUNT_W'(slot) > position) begin
-              updated.cand[slot] = owner.cand[slot-1];
+              shifted[slot] = shifted[slot-1];
             end
           end
-          updated.cand[position[CAND_SEL_W-1:0]] = fresh;
-          updated.count = (owner.count < cap) ? owner.count + 1'b1 : cap;
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand = updated.cand;
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].count = updated.count;
+          shifted[position[CAND_SEL_W-1:0]] = fresh;
+          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand = shifted;
+          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].count =
+              (i_dist_keys.count < cap) ? i_dist_keys.count + 1'b1 : cap;
         end
       end else begin
         if (i_dist2 <= DIST2_W'(i_r2_sq)
-            && (!owner.cand[i_dist_sample.sel].matched
-                || i_dist2[DIST_W-1:0] < owner.cand[i_dist_sample.sel].cost)) begin
+            && (!i_dist_keys.matched || i_dist2[DIST_W-1:0] < i_dist_keys.cost)) begin
           o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand[i_dist_sample.sel].matched = 1'b1;
           o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand[i_dist_sample.sel].cost =
               i_dist2[DIST_W-1:0];

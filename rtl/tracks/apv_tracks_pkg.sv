@@ -18,7 +18,8 @@ package apv_tracks_pkg;
   localparam logic signed [VEL_W-1:0] VEL_MAX = 11'sd1023;
   localparam logic [AGE_W-1:0] AGE_MAX = 12'd4095;
 
-  // Track table entry, 77 bits
+  // Track table entry, 77 bits. The mark holds the parity of the linking that last gave the
+  // track its outcome, so the late pass can find the tracks that are still waiting for one.
   typedef struct packed {
     logic [POS_W-1:0]        px;
     logic [PY_W-1:0]         py;

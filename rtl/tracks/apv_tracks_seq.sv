@@ -352,7 +352,8 @@ module apv_tracks_seq
         end
       end
 
-      // Let search, assign and the engines settle before the late pass
+      // Let search, assign and the engines settle before the late pass. Assign may still apply
+      // claims it took before the abort, so a few more cycles pass before the next clear.
       SEQ_ABORT: begin
         if (!engines_quiet || !i_search_idle || !i_clear_done) begin
           drain_nxt = DRAIN_W'(DRAIN_CYCLES);

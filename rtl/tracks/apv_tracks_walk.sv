@@ -145,7 +145,8 @@ module apv_tracks_walk
   assign rsp_rec = flight2_r.kind == REQ_REC;
   assign list_continues = rsp_rec && (i_ps_rsp.rec.next < flight2_r.list.index);
 
-  // A list goes on from the response, from a stalled chain or from the head queue
+  // A list goes on from the response, from a stalled chain or from the head queue. The next
+  // index goes to the port in the cycle it returns, which keeps a list at two cycles a record.
   assign chain_free = (chain_r == CHAIN_IDLE) || (rsp_rec && !list_continues);
 
   always_comb begin

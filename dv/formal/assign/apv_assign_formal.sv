@@ -2,46 +2,50 @@
 
 module apv_assign_formal
   import apv_pkg::*;
-(
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic               i_clear_valid,
-    input logic [COUNT_W-1:0] i_clear_count,
-    input logic               i_claim_valid,
-    input claim_t             i_claim,
-    input logic               i_lookup_valid,
-    input lookup_req_t        i_lookup,
-    input logic               i_next_round
+#(
+    parameter int unsigned TRACKS = 8,
+    parameter int unsigned PARTICLES = 8,
+    parameter int unsigned KEY_BITS = KEY_W
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_clear_valid,
+    input logic        [COUNT_W-1:0] i_clear_count,
+    input logic                      i_claim_valid,
+    input claim_t                    i_claim,
+    input logic                      i_lookup_valid,
+    input lookup_req_t               i_lookup,
+    input logic                      i_next_round
 );
 
-  localparam int unsigned TRACKS = 8;
-  localparam int unsigned PARTICLES = 8;
   localparam int unsigned TIDX_W = $clog2(TRACKS);
   localparam int unsigned PIDX_W = $clog2(PARTICLES);
 
-  logic         clear_done;
-  logic         claim_ready;
-  logic         applied;
-  logic         lookup_ready;
-  logic         lookup_rsp_valid;
-  lookup_rsp_t  lookup_rsp;
+  logic                      clear_done;
+  logic                      claim_ready;
+  logic                      applied;
+  logic                      lookup_ready;
+  logic                      lookup_rsp_valid;
+  lookup_rsp_t               lookup_rsp;
 
   // Environment state
-  logic               first_r = 1'b1;
-  logic               cleared_r;
-  logic [ROUND_W-1:0] round_r;
-  logic [ TRACKS-1:0] claimed_r;
-  logic [ TRACKS-1:0] permit_r;
-  logic [        3:0] inflight_r;
-  logic               lookup1_valid_r;
-  logic               lookup2_valid_r;
-  logic [ TIDX_W-1:0] lookup1_track_r;
-  logic [ TIDX_W-1:0] lookup2_track_r;
-  logic               claim_fire;
-  logic               lookup_fire;
-  logic               idle;
-  logic               claim_allowed;
-  logic [ TIDX_W-1:0] claim_track;
+  logic                      first_r = 1'b1;
+  logic                      cleared_r;
+  logic        [ROUND_W-1:0] round_r;
+  logic        [ TRACKS-1:0] claimed_r;
+  logic        [ TRACKS-1:0] permit_r;
+  logic        [        3:0] inflight_r;
+  logic                      lookup1_valid_r;
+  logic                      lookup2_valid_r;
+  logic        [ TIDX_W-1:0] lookup1_track_r;
+  logic        [ TIDX_W-1:0] lookup2_track_r;
+  logic        [ TRACKS-1:0] round1_claimed_r;
+  logic        [ TRACKS-1:0] round2_claimed_r;
+  logic                      claim_fire;
+  logic                      lookup_fire;
+  logic                      idle;
+  logic                      claim_allowed;
+  logic        [ TIDX_W-1:0] claim_track;
 
   apv_assign #(
       .MAX_TRACKS   (TRACKS),
@@ -79,26 +83,32 @@ module apv_assign_formal
   // Follow the linking protocol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cleared_r       <= 1'b0;
-      round_r         <= 2'd1;
-      claimed_r       <= '0;
-      permit_r        <= '0;
-      inflight_r      <= '0;
-      lookup1_valid_r <= 1'b0;
-      lookup2_valid_r <= 1'b0;
-      lookup1_track_r <= '0;
-      lookup2_track_r <= '0;
+      cleared_r        <= 1'b0;
+      round1_claimed_r <= '0;
+      round2_claimed_r <= '0;
+      round_r          <= 2'd1;
+      claimed_r        <= '0;
+      permit_r         <= '0;
+      inflight_r       <= '0;
+      lookup1_valid_r  <= 1'b0;
+      lookup2_valid_r  <= 1'b0;
+      lookup1_track_r  <= '0;
+      lookup2_track_r  <= '0;
     end else begin
       inflight_r <= inflight_r + {3'd0, claim_fire} - {3'd0, applied};
       lookup1_valid_r <= lookup_fire && (i_lookup.kind == LOOKUP_STATE);
       lookup1_track_r <= i_lookup.index[TIDX_W-1:0];
       lookup2_valid_r <= lookup1_valid_r;
       lookup2_track_r <= lookup1_track_r;
+      if (claim_fire && (round_r == 2'd1)) round1_claimed_r[claim_track] <= 1'b1;
+      if (claim_fire && (round_r == 2'd2)) round2_claimed_r[claim_track] <= 1'b1;
       if (i_clear_valid) begin
+        round1_claimed_r <= '0;
+        round2_claimed_r <= '0;
         cleared_r <= 1'b1;
-        round_r   <= 2'd1;
+        round_r <= 2'd1;
         claimed_r <= '0;
-        permit_r  <= '0;
+        permit_r <= '0;
       end else if (i_next_round) begin
         round_r   <= round_r + 1'b1;
         claimed_r <= '0;
@@ -136,11 +146,23 @@ module apv_assign_formal
   assume property (@(posedge i_clk)
       !i_claim_valid || (claim_ready && claim_allowed && (i_claim.round == round_r)
                          && (i_claim.track < TRK_W'(TRACKS))
+                         && ({1'b0, i_claim.key} < (KEY_W + 1)'(1 << KEY_BITS))
                          && (i_claim.particle < PART_W'(PARTICLES))));
 
   m_lookup_legal :
   assume property (@(posedge i_clk)
       !i_lookup_valid || (lookup_ready && (i_lookup.index < PART_W'(PARTICLES))));
+
+  // Show that the assumptions leave every round reachable
+  c_round2_claim :
+  cover property (@(posedge i_clk) i_rst_n && (round_r == 2'd2) && claim_fire && applied);
+
+  c_round3_claim :
+  cover property (@(posedge i_clk) i_rst_n && (round_r == 2'd3) && claim_fire);
+
+  c_third_claim :
+  cover property (@(posedge i_clk) i_rst_n && (round_r == 2'd3) && claim_fire
+                  && round1_claimed_r[claim_track] && round2_claimed_r[claim_track]);
 
   // Bookkeeping of the harness itself
   a_applied_counted :

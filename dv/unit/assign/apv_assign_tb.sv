@@ -15,42 +15,49 @@ module apv_assign_tb;
   localparam int unsigned R1_SQ_MAX = 57600;
   localparam int unsigned KEY_MAX = KEY_NO_MATCH + R1_SQ_MAX;
 
-  logic               clk;
-  logic               rst_n;
-  logic               clear_valid;
-  logic [COUNT_W-1:0] clear_count;
-  logic               clear_done;
-  logic               claim_valid;
-  logic               claim_ready;
-  claim_t             claim;
-  logic               applied;
-  logic               lookup_valid;
-  logic               lookup_ready;
-  lookup_req_t        lookup;
-  logic               lookup_rsp_valid;
-  lookup_rsp_t        lookup_rsp;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      clear_valid;
+  logic        [COUNT_W-1:0] clear_count;
+  logic                      clear_done;
+  logic                      claim_valid;
+  logic                      claim_ready;
+  claim_t                    claim;
+  logic                      applied;
+  logic                      lookup_valid;
+  logic                      lookup_ready;
+  lookup_req_t               lookup;
+  logic                      lookup_rsp_valid;
+  lookup_rsp_t               lookup_rsp;
 
-  int unsigned        cycle;
-  int unsigned        errors;
-  int unsigned        applied_count;
-  int unsigned        sent_count;
-  int unsigned        checks;
+  int unsigned               cycle;
+  int unsigned               errors;
+  int unsigned               applied_count;
+  int unsigned               sent_count;
+  int unsigned               checks;
 
   // Scenario: ranked candidate lists per track
-  int unsigned        particles;
-  bit                 active         [MAX_TRACKS];
-  int unsigned        cand_count     [MAX_TRACKS];
-  int unsigned        cand_particle  [MAX_TRACKS] [MAX_CAND];
-  int unsigned        cand_key       [MAX_TRACKS] [MAX_CAND];
+  int unsigned               particles;
+  bit                        active           [   MAX_TRACKS];
+  int unsigned               cand_count       [   MAX_TRACKS];
+  int unsigned               cand_particle    [   MAX_TRACKS] [MAX_CAND];
+  int unsigned               cand_key         [   MAX_TRACKS] [MAX_CAND];
+
+  // Claim table as the design must show it to a look-up between claims
+  bit                        live_valid       [MAX_PARTICLES];
+  int unsigned               live_holder      [MAX_PARTICLES];
+  int unsigned               live_key         [MAX_PARTICLES];
+  bit                        probing;
+  int unsigned               probes;
 
   // Reference model of the claim rounds
-  bit                 model_valid    [MAX_PARTICLES];
-  int unsigned        model_holder   [MAX_PARTICLES];
-  int unsigned        model_key      [MAX_PARTICLES];
-  int unsigned        model_rank     [MAX_TRACKS];
-  bit                 model_holds    [MAX_TRACKS];
-  bit                 model_pend2    [MAX_TRACKS];
-  bit                 model_pend3    [MAX_TRACKS];
+  bit                        model_valid      [MAX_PARTICLES];
+  int unsigned               model_holder     [MAX_PARTICLES];
+  int unsigned               model_key        [MAX_PARTICLES];
+  int unsigned               model_rank       [   MAX_TRACKS];
+  bit                        model_holds      [   MAX_TRACKS];
+  bit                        model_pend2      [   MAX_TRACKS];
+  bit                        model_pend3      [   MAX_TRACKS];
 
   apv_assign #(
       .MAX_TRACKS   (MAX_TRACKS),
@@ -122,6 +129,18 @@ module apv_assign_tb;
     end
   endfunction
 
+  // Apply one claim to the table copy in acceptance order
+  function automatic void live_claim(input claim_t request);
+    int unsigned part = int'(request.particle);
+    if (!request.has_cand) return;
+    if (!live_valid[part] || (live_key[part] > int'(request.key))
+        || ((live_key[part] == int'(request.key)) && (live_holder[part] > int'(request.track)))) begin
+      live_valid[part]  = 1'b1;
+      live_holder[part] = int'(request.track);
+      live_key[part]    = int'(request.key);
+    end
+  endfunction
+
   // Draw a key of the requested style
   function automatic int unsigned draw_key(input int unsigned style);
     case (style)
@@ -136,7 +155,7 @@ module apv_assign_tb;
   task automatic make_scenario(input int unsigned style);
     int unsigned density;
     particles = (style == 1) ? $urandom_range(3, 1) : $urandom_range(MAX_PARTICLES, 1);
-    density = $urandom_range(100, 30);
+    density   = $urandom_range(100, 30);
     for (int track = 0; track < MAX_TRACKS; track++) begin
       int unsigned count;
       active[track] = ($urandom_range(99) < density);
@@ -194,7 +213,10 @@ module apv_assign_tb;
     if (cycle - start != count + 1) begin
       fail($sformatf("clear of %0d entries took %0d cycles", count, cycle - start));
     end
-    for (int part = 0; part < int'(count); part++) model_valid[part] = 1'b0;
+    for (int part = 0; part < int'(count); part++) begin
+      model_valid[part] = 1'b0;
+      live_valid[part]  = 1'b0;
+    end
   endtask
 
   // Send claims in the given order, a random gap before some
@@ -208,6 +230,7 @@ module apv_assign_tb;
         @(negedge clk);
         #1;
       end
+      live_claim(order[index]);
       @(negedge clk);
       claim_valid = 1'b0;
       sent_count++;
@@ -231,7 +254,7 @@ module apv_assign_tb;
                            output lookup_rsp_t rsp);
     int unsigned accepted;
     lookup_valid = 1'b1;
-    lookup.kind = kind;
+    lookup.kind  = kind;
     lookup.index = PART_W'(index);
     #1;
     while (!lookup_ready) begin
@@ -257,10 +280,19 @@ module apv_assign_tb;
       checks++;
       if ((int'(rsp.state.rank) != int'(model_rank[track])) || (rsp.state.holds != model_holds[track])
           || (rsp.state.pend2 != model_pend2[track]) || (rsp.state.pend3 != model_pend3[track])) begin
-        fail($sformatf("%s: track %0d state rank %0d holds %0b pend %0b%0b, model %0d %0b %0b%0b",
-                       where, track, rsp.state.rank, rsp.state.holds, rsp.state.pend2,
-                       rsp.state.pend3, model_rank[track], model_holds[track], model_pend2[track],
-                       model_pend3[track]));
+        fail($sformatf(
+             "%s: track %0d state rank %0d holds %0b pend %0b%0b, model %0d %0b %0b%0b",
+             where,
+             track,
+             rsp.state.rank,
+             rsp.state.holds,
+             rsp.state.pend2,
+             rsp.state.pend3,
+             model_rank[track],
+             model_holds[track],
+             model_pend2[track],
+             model_pend3[track]
+             ));
       end
     end
   endtask
@@ -273,9 +305,63 @@ module apv_assign_tb;
       if ((rsp.claim.valid != model_valid[part]) || (model_valid[part]
           && ((int'(rsp.claim.holder) != int'(model_holder[part]))
               || (int'(rsp.claim.key) != int'(model_key[part]))))) begin
-        fail($sformatf("%s: particle %0d entry %0b/%0d/%0d, model %0b/%0d/%0d", where, part,
-                       rsp.claim.valid, rsp.claim.holder, rsp.claim.key, model_valid[part],
-                       model_holder[part], model_key[part]));
+        fail($sformatf(
+             "%s: particle %0d entry %0b/%0d/%0d, model %0b/%0d/%0d",
+             where,
+             part,
+             rsp.claim.valid,
+             rsp.claim.holder,
+             rsp.claim.key,
+             model_valid[part],
+             model_holder[part],
+             model_key[part]
+             ));
+      end
+    end
+  endtask
+
+  // Look up holders while claims arrive, each answer showing every claim taken before it
+  task automatic probe_holders();
+    lookup_rsp_t rsp;
+    while (probing) begin
+      int unsigned part = $urandom_range(particles - 1);
+      bit          expect_valid;
+      int unsigned expect_holder;
+      int unsigned expect_key;
+      lookup_valid = 1'b1;
+      lookup.kind  = LOOKUP_HOLDER;
+      lookup.index = PART_W'(part);
+      #1;
+      while (!lookup_ready && probing) begin
+        @(negedge clk);
+        #1;
+      end
+      if (!lookup_ready) begin
+        lookup_valid = 1'b0;
+        break;
+      end
+      expect_valid  = live_valid[part];
+      expect_holder = live_holder[part];
+      expect_key    = live_key[part];
+      @(negedge clk);
+      lookup_valid = 1'b0;
+      @(negedge clk);
+      if (!lookup_rsp_valid) fail("look-up response missing during claims");
+      rsp = lookup_rsp;
+      probes++;
+      if ((rsp.claim.valid != expect_valid) || (expect_valid
+          && ((int'(rsp.claim.holder) != int'(expect_holder))
+              || (int'(rsp.claim.key) != int'(expect_key))))) begin
+        fail($sformatf(
+             "look-up during claims: particle %0d entry %0b/%0d/%0d, expected %0b/%0d/%0d",
+             part,
+             rsp.claim.valid,
+             rsp.claim.holder,
+             rsp.claim.key,
+             expect_valid,
+             expect_holder,
+             expect_key
+             ));
       end
     end
   endtask
@@ -307,7 +393,18 @@ module apv_assign_tb;
       // Model in track order, the design in a shuffled order
       foreach (order[index]) model_claim(order[index]);
       order.shuffle();
-      send_claims(order, gap_percent);
+      if (gap_percent > 0) begin
+        probing = 1'b1;
+        fork
+          begin
+            send_claims(order, gap_percent);
+            probing = 1'b0;
+          end
+          probe_holders();
+        join
+      end else begin
+        send_claims(order, gap_percent);
+      end
       wait_applied();
       check_states($sformatf("%s round %0d", name, round));
     end
@@ -332,15 +429,15 @@ module apv_assign_tb;
         case (pattern)
           0: begin
             request.track = TRK_W'(step);
-            request.key = KEY_W'(KEY_MAX - step);
+            request.key   = KEY_W'(KEY_MAX - step);
           end
           1: begin
             request.track = TRK_W'(step);
-            request.key = KEY_W'(100 + step);
+            request.key   = KEY_W'(100 + step);
           end
           default: begin
             request.track = TRK_W'(tracks - 1 - step);
-            request.key = KEY_W'(KEY_MAX);
+            request.key   = KEY_W'(KEY_MAX);
           end
         endcase
         order.push_back(request);
@@ -412,6 +509,8 @@ module apv_assign_tb;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
+    probes = 0;
+    probing = 1'b0;
     cycle = 0;
     applied_count = 0;
     sent_count = 0;
@@ -422,15 +521,15 @@ module apv_assign_tb;
     claim = '0;
     lookup_valid = 1'b0;
     lookup = '0;
-    $display("apv_assign_tb: %0d tracks, %0d particles, seed %0d", MAX_TRACKS, MAX_PARTICLES,
-             seed);
+    $display("apv_assign_tb: %0d tracks, %0d particles, seed %0d", MAX_TRACKS, MAX_PARTICLES, seed);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
     // Clear in the first cycle after reset
     #1;
-    if (!clear_done || !claim_ready || !lookup_ready) fail("not ready in the first cycle after reset");
+    if (!clear_done || !claim_ready || !lookup_ready)
+      fail("not ready in the first cycle after reset");
     clear_table(MAX_PARTICLES);
 
     $display("same-particle bursts");
@@ -455,6 +554,8 @@ module apv_assign_tb;
       run_linking(0, $sformatf("after reset %0d", attempt));
     end
 
+    $display("%0d holder look-ups answered between claims", probes);
+    if (probes == 0) fail("no look-up was answered between claims");
     $display("apv_assign_tb: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS apv_assign_tb");
     else $display("FAIL apv_assign_tb");

@@ -224,6 +224,35 @@ def case_reset(stream, rng):
     stream.frame(cfg, image())
 
 
+def random_factor(rng, low, high):
+    return fp_code(rng.randint(0, 7), rng.randint(low, high))
+
+
+def case_random_mix(stream, rng):
+    """Random settings, scenes, stalls and blanking, frame after frame."""
+    stream.rng = random.Random(rng.randint(0, 1 << 30))
+    stream.stall_pct = 15
+    stream.line_gap = 3
+    stream.frame_gap = 24
+    for _ in range(10):
+        cfg = Config(width=4 * rng.randint(16, 80), height=rng.randint(16, 22),
+                     black=rng.randint(0, 120), ref16=rng.randint(0, 1), guard=rng.randint(0, 3),
+                     censor=random_factor(rng, 0, 2), edge=random_factor(rng, 0, 3),
+                     k=random_factor(rng, -2, 2), min_amp=rng.randint(0, 60),
+                     r1=rng.randint(0, 127), r2=rng.randint(0, 127), rb=rng.randint(0, 127),
+                     max_cand=rng.randint(1, 4), gap=rng.randint(0, 3))
+        image = flat(cfg, rng.randint(40, 300))
+        add_noise(image, rng, rng.randint(0, 30))
+        if rng.random() < 0.5:
+            start = rng.randint(0, cfg.width - 1)
+            level = rng.randint(100, 900)
+            for row in image:
+                for x in range(start, min(cfg.width, start + rng.randint(8, 60))):
+                    row[x] += level
+        scatter(image, rng, rng.randint(0, cfg.width // 3), (20, 1200), (0.5, 2.0))
+        stream.frame(cfg, to_codes(image))
+
+
 def case_saturation(stream, rng):
     cfg = Config(width=64, height=16, black=20, k=FACTOR_ONE)
     image = flat(cfg, 60)
@@ -305,30 +334,28 @@ CASES = {
     "stalls": case_stalls,
     "checker": case_checker,
     "reset": case_reset,
+    "random_mix_a": case_random_mix,
+    "random_mix_b": case_random_mix,
+    "random_mix_c": case_random_mix,
     "width_change": case_width_change,
     "saturation": case_saturation,
     "full_width": case_full_width,
     "malformed": case_malformed,
-    "malformed_programmed": case_malformed,
 }
 
 # Stalled copies of some cases, which must give the same entries
-STALLED = ("wall_glare", "ref_guard", "checker", "malformed_programmed")
+STALLED = ("wall_glare", "ref_guard", "checker", "malformed")
 for _name in STALLED:
     CASES[_name + "_stall"] = CASES[_name]
 
-# Cases that flag the border row by the programmed height, not the kept rows
-PROGRAMMED_BORDER = {"malformed_programmed", "malformed_programmed_stall"}
 
 SEEDS = {name: 4200 + index for index, name in enumerate(CASES)}
 SEEDS["stalls"] = SEEDS["back_to_back"]
-SEEDS["malformed_programmed"] = SEEDS["malformed"]
 SEEDS.update({name + "_stall": SEEDS[name] for name in STALLED})
 
 
 def write_case(name, out_dir):
     rng = random.Random(SEEDS[name])
-    border_rows = "programmed" if name in PROGRAMMED_BORDER else "kept"
     stream = Stream()
     if name.endswith("_stall"):
         stream = Stream(random.Random(SEEDS[name] + 1), stall_pct=25, line_gap=5, frame_gap=30)
@@ -336,7 +363,7 @@ def write_case(name, out_dir):
     stream.idle(64)
     for key in STATS:
         STATS[key] = 0
-    entries, frames, errors, peaks = expected_entries(stream.events, border_rows)
+    entries, frames, errors, peaks = expected_entries(stream.events)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / f"{name}.stim").write_text("\n".join(stream.lines) + "\n")
     lines = [f"S {frames} {errors}"]

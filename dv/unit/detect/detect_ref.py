@@ -1,9 +1,8 @@
 """Bring-up reference for sensor framing and peak detection.
 
-Written from the Arua-PTV interface (Sensor stream) and the Arua-PTV
-processing specification (Pixels and column sums, Scaling, Censored running
-windows, Threshold, Local maximum). It produces the peak FIFO entries that
-apv_detect should emit, in order.
+Follows Arua-PTV interface (Sensor stream) and Arua-PTV processing (Pixels
+and column sums, Scaling by a float factor, Censored running windows,
+Threshold, Local maximum).
 """
 
 from dataclasses import dataclass, field
@@ -227,11 +226,10 @@ def window_pass(cells, ref, cfg):
     return level_sum, dev_sum
 
 
-def detect_frame(frame, number, border_rows="kept"):
+def detect_frame(frame, number):
     """Entries of one numbered frame: SOF, peaks in raster order, EOF.
 
-    border_rows "kept" flags y = H-1 with H the kept rows, as the processing
-    specification states; "programmed" uses the programmed height instead.
+    A broken frame keeps its programmed height for the border flag.
     """
     cfg = frame.cfg
     width = cfg.width
@@ -262,7 +260,6 @@ def detect_frame(frame, number, border_rows="kept"):
             return pixels_below[x]
         return 0
 
-    last_row = kept - 1 if border_rows == "kept" else cfg.height - 1
     peaks = []
     for y in range(kept):
         cells = [pix(x, y - 1) + pix(x, y) + pix(x, y + 1) for x in range(width)]
@@ -300,7 +297,7 @@ def detect_frame(frame, number, border_rows="kept"):
             if not (all(centre > n for n in earlier) and all(centre >= n for n in later)):
                 continue
             cross = [centre, pix(x - 1, y), pix(x + 1, y), pix(x, y - 1), pix(x, y + 1)]
-            border = x == 0 or x == width - 1 or y == 0 or y == last_row
+            border = x == 0 or x == width - 1 or y == 0 or y == cfg.height - 1
             peaks.append(dict(x=x, y=y, cross=cross, sat=int(raw[y][x] == PIX_MAX),
                               border=int(border), frame_bit=number & 1))
 
@@ -334,7 +331,7 @@ def pack_entry(kind, payload):
     return (kind << 74) | payload
 
 
-def expected_entries(events, border_rows="kept"):
+def expected_entries(events):
     """Every entry of a beat stream in order, plus frame and error counts.
 
     A reset ends a segment, written as ("reset", 0). Entries of a segment
@@ -354,8 +351,7 @@ def expected_entries(events, border_rows="kept"):
             continue
         if not frame.rows:
             continue
-        rule = "programmed" if frame.aborted else border_rows
-        frame_entries, peaks = detect_frame(frame, number, rule)
+        frame_entries, peaks = detect_frame(frame, number)
         if frame.aborted:
             frame_entries = frame_entries[:-1]
         entries += frame_entries

@@ -29,7 +29,6 @@ module tb_detect;
 
   logic        [    ENTRY_W-1:0] expected        [$];
   bit                            segment_end     [$];
-  bit                            release_pending;
   bit                            was_reset;
   int                            expect_frames;
   int                            expect_errors;
@@ -42,6 +41,8 @@ module tb_detect;
   longint                        cycle;
   longint                        last_cells_cycle[$];
   longint                        eof_latency_max;
+  int                            queue_max;
+  int                            hold_max;
 
   apv_ingest #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -89,9 +90,7 @@ module tb_detect;
     if (fd == 0) begin
       $fatal(1, "tb_detect: cannot open %s", path);
     end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    for (int got = $fgets(line, fd); got > 0; got = $fgets(line, fd)) begin
       if (line.substr(0, 0) == "S") begin
         void'($sscanf(line, "S %d %d", expect_frames, expect_errors));
       end else if (line.substr(0, 0) == "E") begin
@@ -123,39 +122,35 @@ module tb_detect;
       $fatal(1, "tb_detect: cannot open %s", path);
     end
     cfg_pending = cfg_next;
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    for (int got = $fgets(line, fd); got > 0; got = $fgets(line, fd)) begin
       if (line.substr(0, 0) == "C") begin
         void'($sscanf(line, "C %h", cfg_value));
         cfg_pending = cfg_t'(cfg_value);
       end else if (line.substr(0, 0) == "R") begin
+        // The next line releases reset, so a beat that follows lands in the first cycle after it
         void'($sscanf(line, "R %d", count));
         @(negedge clk);
         rst_n      = 1'b0;
         pix_tvalid = 1'b0;
         repeat (count - 1) @(negedge clk);
-        release_pending = 1'b1;
       end else if (line.substr(0, 0) == "B") begin
         void'($sscanf(line, "B %d %d %h", user, last, data));
         @(negedge clk);
-        rst_n           = 1'b1;
-        release_pending = 1'b0;
-        cfg_next        = cfg_pending;
-        pix_tvalid      = 1'b1;
-        pix_tuser       = user[0];
-        pix_tlast       = last[0];
-        pix_tdata       = data;
+        rst_n      = 1'b1;
+        cfg_next   = cfg_pending;
+        pix_tvalid = 1'b1;
+        pix_tuser  = user[0];
+        pix_tlast  = last[0];
+        pix_tdata  = data;
       end else if (line.substr(0, 0) == "I") begin
         void'($sscanf(line, "I %d", count));
         repeat (count) begin
           @(negedge clk);
-          rst_n           = 1'b1;
-          release_pending = 1'b0;
-          pix_tvalid      = 1'b0;
-          pix_tuser       = 1'b0;
-          pix_tlast       = 1'b0;
-          pix_tdata       = 'x;
+          rst_n      = 1'b1;
+          pix_tvalid = 1'b0;
+          pix_tuser  = 1'b0;
+          pix_tlast  = 1'b0;
+          pix_tdata  = 'x;
         end
       end else begin
         $fatal(1, "tb_detect: unparsed stimulus line: %s", line);
@@ -223,6 +218,9 @@ module tb_detect;
         end
       end
       cycle++;
+      queue_max = (int'(u_detect.u_queue.count_r) > queue_max) ? int'(u_detect.u_queue.count_r)
+                                                               : queue_max;
+      hold_max = (int'(u_detect.hold_count) > hold_max) ? int'(u_detect.hold_count) : hold_max;
       cells_seen += int'(cells_valid);
       if (cells_valid && cells.row_last && cells.frame_last_row) begin
         last_cells_cycle.push_back(cycle);
@@ -274,6 +272,8 @@ module tb_detect;
                peaks, seen_frames, seen_errors);
       $display("tb_detect: last cells beat to end-of-frame entry at most %0d cycles",
                eof_latency_max);
+      $display("tb_detect: hold queue peak %0d beats, entry queue peak %0d entries", hold_max,
+               queue_max);
     end else begin
       $display("tb_detect: FAIL %0d mismatches, %0d entries matched, %0d cells beats", mismatches,
                matched, cells_seen);

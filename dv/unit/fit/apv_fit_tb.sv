@@ -16,7 +16,7 @@ module apv_fit_tb
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
-  logic [1:0]        entry_valid = '0;
+  logic        [1:0] entry_valid = '0;
   fifo_entry_t [1:0] entry;
   logic              out_valid;
   logic              out_ready = 1'b0;
@@ -39,32 +39,32 @@ module apv_fit_tb
   always #1 clk = !clk;
 
   // Stimulus and expected outputs
-  int unsigned                  in_count;
-  int unsigned                  in_kind [MAX_LINES];
-  logic [ENTRY_PAYLOAD_W-1:0]   in_payload[MAX_LINES];
-  int unsigned                  in_mode [MAX_LINES];
-  int unsigned                  exp_count;
-  int unsigned                  exp_kind [MAX_LINES];
-  logic [OUT_PAYLOAD_W-1:0]     exp_payload[MAX_LINES];
-  int unsigned                  exp_mode [MAX_LINES];
+  int unsigned                       in_count;
+  int unsigned                       in_kind            [MAX_LINES];
+  logic        [ENTRY_PAYLOAD_W-1:0] in_payload         [MAX_LINES];
+  int unsigned                       in_mode            [MAX_LINES];
+  int unsigned                       exp_count;
+  int unsigned                       exp_kind           [MAX_LINES];
+  logic        [  OUT_PAYLOAD_W-1:0] exp_payload        [MAX_LINES];
+  int unsigned                       exp_mode           [MAX_LINES];
 
   // Checker state
-  int unsigned errors = 0;
-  int unsigned exp_index = 0;
-  int unsigned frame_skips = 0;
-  bit          checking = 1'b0;
-  bit          counting = 1'b0;
-  int unsigned stat_peaks = 0;
-  int unsigned stat_drop_fifo = 0;
-  int unsigned stat_drop_cap = 0;
-  int unsigned eof_fifo_drops = 0;
-  int unsigned eof_cap_drops = 0;
-  int unsigned pushed_peaks = 0;
-  int unsigned burst_first = 0;
-  int unsigned burst_last = 0;
-  int unsigned burst_fitted = 0;
-  int unsigned cycle = 0;
-  string       case_dir;
+  int unsigned                       errors = 0;
+  int unsigned                       exp_index = 0;
+  int unsigned                       frame_skips = 0;
+  bit                                checking = 1'b0;
+  bit                                counting = 1'b0;
+  int unsigned                       stat_peaks = 0;
+  int unsigned                       stat_drop_fifo = 0;
+  int unsigned                       stat_drop_cap = 0;
+  int unsigned                       eof_fifo_drops = 0;
+  int unsigned                       eof_cap_drops = 0;
+  int unsigned                       pushed_peaks = 0;
+  int unsigned                       burst_first = 0;
+  int unsigned                       burst_last = 0;
+  int unsigned                       burst_fitted = 0;
+  int unsigned                       cycle = 0;
+  string                             case_dir;
 
   // Read the vector files
   task automatic load_vectors();
@@ -79,7 +79,9 @@ module apv_fit_tb
     file = $fopen({case_dir, "/entries.txt"}, "r");
     if (file == 0) $fatal(1, "FAIL apv_fit_tb: cannot open entries.txt");
     in_count = 0;
-    while ($fscanf(file, "%d %h %d\n", kind, payload, mode) == 3) begin
+    while ($fscanf(
+        file, "%d %h %d\n", kind, payload, mode
+    ) == 3) begin
       in_kind[in_count]    = kind;
       in_payload[in_count] = payload;
       in_mode[in_count]    = mode;
@@ -89,7 +91,9 @@ module apv_fit_tb
     file = $fopen({case_dir, "/expected.txt"}, "r");
     if (file == 0) $fatal(1, "FAIL apv_fit_tb: cannot open expected.txt");
     exp_count = 0;
-    while ($fscanf(file, "%d %h %d\n", kind, payload, mode) == 3) begin
+    while ($fscanf(
+        file, "%d %h %d\n", kind, payload, mode
+    ) == 3) begin
       exp_kind[exp_count]    = kind;
       exp_payload[exp_count] = payload[OUT_PAYLOAD_W-1:0];
       exp_mode[exp_count]    = mode;
@@ -149,13 +153,18 @@ module apv_fit_tb
           || {1'b0, eof.truncated} != exp_payload[exp_index][40+:2]) begin
         fail($sformatf("burst EOF %h, expected %0d FIFO drops", value.payload, frame_skips));
       end
-      $display("apv_fit_tb: burst frame fitted %0d peaks and dropped %0d at the FIFO", burst_fitted,
-               frame_skips);
+      $display("apv_fit_tb: burst frame fitted %0d peaks and dropped %0d at the FIFO",
+               burst_fitted, frame_skips);
       frame_skips = 0;
     end else if (value.kind != entry_kind_e'(exp_kind[exp_index])
                  || value.payload != exp_payload[exp_index]) begin
-      fail($sformatf("got kind %0d payload %h, expected kind %0d payload %h", value.kind,
-                     value.payload, exp_kind[exp_index], exp_payload[exp_index]));
+      fail($sformatf(
+           "got kind %0d payload %h, expected kind %0d payload %h",
+           value.kind,
+           value.payload,
+           exp_kind[exp_index],
+           exp_payload[exp_index]
+           ));
     end
     if (value.kind == ENTRY_EOF) begin
       eof = fit_eof_t'(value.payload[$bits(fit_eof_t)-1:0]);
@@ -179,6 +188,35 @@ module apv_fit_tb
       if (stat.frame || stat.born || stat.ended || stat.late || stat.batch_done) begin
         fail("fit raised a counter event it does not own");
       end
+    end
+  end
+
+  // Check the FIFO drop rule, taking only the read timing from the design
+  int unsigned model_fill = 0;
+  int unsigned model_drops = 0;
+  always @(posedge clk) begin
+    int unsigned admitted;
+    int unsigned drops;
+    if (!rst_n) begin
+      model_fill  = 0;
+      model_drops = 0;
+    end else begin
+      if (stat.drop_fifo != 2'(model_drops)) begin
+        fail($sformatf("FIFO drops %0d in one cycle, expected %0d", stat.drop_fifo, model_drops));
+      end
+      admitted = 0;
+      drops = 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (entry_valid[lane]) begin
+          if (entry[lane].kind == ENTRY_PEAK && model_fill + admitted >= PEAK_FIFO_PEAKS) begin
+            drops++;
+          end else begin
+            admitted++;
+          end
+        end
+      end
+      model_drops = drops;
+      model_fill  = model_fill + admitted - 32'(u_dut.u_fifo.read_en);
     end
   end
 
@@ -218,7 +256,7 @@ module apv_fit_tb
     void'($urandom(seed));
     load_vectors();
     idle(4);
-    rst_n    <= 1'b1;
+    rst_n <= 1'b1;
     checking = 1'b1;
     counting = 1'b1;
 
@@ -261,7 +299,8 @@ module apv_fit_tb
       // Pause while the FIFO is deep so that paced frames never drop
       while (u_dut.u_fifo.fill_r > FILL_PAUSE) idle(1);
       idle($urandom_range(0, 40));
-      lanes = (index + 1 < in_count && in_mode[index+1] == PACED && $urandom_range(0, 2) == 0) ? 2 : 1;
+      lanes = (index + 1 < in_count && in_mode[index+1] == PACED && $urandom_range(0, 2) == 0) ? 2 :
+          1;
       push(index, lanes, lanes == 1 && $urandom_range(0, 1) == 1);
       index += lanes;
     end

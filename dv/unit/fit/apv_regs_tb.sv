@@ -3,7 +3,7 @@
 module apv_regs_tb
   import apv_pkg::*;
 #(
-    parameter int unsigned MAX_WIDTH = 1280,
+    parameter int unsigned MAX_WIDTH  = 1280,
     parameter int unsigned MAX_HEIGHT = 1024
 );
 
@@ -12,30 +12,30 @@ module apv_regs_tb
   localparam int unsigned RANDOM_WRITES = 3000;
   localparam int unsigned COUNT_CYCLES = 2000;
 
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
-  logic                   awvalid = 1'b0;
-  logic                   awready;
-  logic [AXIL_ADDR_W-1:0] awaddr = '0;
-  logic                   wvalid = 1'b0;
-  logic                   wready;
-  logic [31:0]            wdata = '0;
-  logic [3:0]             wstrb = '0;
-  logic                   bvalid;
-  logic                   bready = 1'b0;
-  logic [1:0]             bresp;
-  logic                   arvalid = 1'b0;
-  logic                   arready;
-  logic [AXIL_ADDR_W-1:0] araddr = '0;
-  logic                   rvalid;
-  logic                   rready = 1'b0;
-  logic [31:0]            rdata;
-  logic [1:0]             rresp;
-  logic                   sof = 1'b0;
-  cfg_t                   cfg_next;
-  stat_evt_t              stat = '0;
-  logic [COUNT_W-1:0]     live_tracks = '0;
-  logic                   irq;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        awvalid = 1'b0;
+  logic                        awready;
+  logic      [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic                        wvalid = 1'b0;
+  logic                        wready;
+  logic      [           31:0] wdata = '0;
+  logic      [            3:0] wstrb = '0;
+  logic                        bvalid;
+  logic                        bready = 1'b0;
+  logic      [            1:0] bresp;
+  logic                        arvalid = 1'b0;
+  logic                        arready;
+  logic      [AXIL_ADDR_W-1:0] araddr = '0;
+  logic                        rvalid;
+  logic                        rready = 1'b0;
+  logic      [           31:0] rdata;
+  logic      [            1:0] rresp;
+  logic                        sof = 1'b0;
+  cfg_t                        cfg_next;
+  stat_evt_t                   stat = '0;
+  logic      [    COUNT_W-1:0] live_tracks = '0;
+  logic                        irq;
 
   apv_regs #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -257,11 +257,11 @@ module apv_regs_tb
 
   // Write through the bus and the model
   task automatic write_reg(logic [7:0] addr, logic [31:0] data, logic [3:0] strb);
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     logic [31:0] mask;
     axi_write(addr, data, strb, resp);
-    check(resp == (is_mapped(addr) ? OKAY : SLVERR),
-          $sformatf("write 0x%02h answered %0d", addr, resp));
+    check(resp == (is_mapped(addr) ? OKAY : SLVERR), $sformatf(
+          "write 0x%02h answered %0d", addr, resp));
     for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strb[i]}};
     if (is_rw(addr)) begin
       model[addr] = correct(addr, (model[addr] & ~mask) | (data & mask));
@@ -274,12 +274,12 @@ module apv_regs_tb
 
   task automatic read_check(logic [7:0] addr);
     logic [31:0] data;
-    logic [1:0]  resp;
+    logic [ 1:0] resp;
     axi_read(addr, data, resp);
-    check(resp == (is_mapped(addr) ? OKAY : SLVERR),
-          $sformatf("read 0x%02h answered %0d", addr, resp));
-    check(data == model_read(addr),
-          $sformatf("read 0x%02h returned %08h, expected %08h", addr, data, model_read(addr)));
+    check(resp == (is_mapped(addr) ? OKAY : SLVERR), $sformatf(
+          "read 0x%02h answered %0d", addr, resp));
+    check(data == model_read(addr), $sformatf(
+          "read 0x%02h returned %08h, expected %08h", addr, data, model_read(addr)));
   endtask
 
   task automatic read_all();
@@ -299,7 +299,7 @@ module apv_regs_tb
   task automatic drive_events(int unsigned cycles);
     repeat (cycles) begin
       @(negedge clk);
-      stat = '0;
+      stat               = '0;
       stat.frame         = ($urandom_range(0, 3) == 0);
       stat.input_error   = ($urandom_range(0, 7) == 0);
       stat.peaks         = 2'($urandom_range(0, 2));
@@ -344,14 +344,14 @@ module apv_regs_tb
     cfg_t cfg_before;
     @(negedge clk);
     check(awready && wready, "write channels not ready for a single-cycle write");
-    awvalid = 1'b1;
-    awaddr  = addr;
-    wvalid  = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    sof     = with_sof;
-    stat    = event_value;
-    cfg_before  = cfg_next;
+    awvalid    = 1'b1;
+    awaddr     = addr;
+    wvalid     = 1'b1;
+    wdata      = data;
+    wstrb      = 4'hF;
+    sof        = with_sof;
+    stat       = event_value;
+    cfg_before = cfg_next;
     @(negedge clk);
     awvalid = 1'b0;
     wvalid  = 1'b0;
@@ -378,12 +378,12 @@ module apv_regs_tb
   endtask
 
   initial begin
-    int unsigned seed;
-    logic [7:0]  addr;
-    logic [31:0] data;
-    logic [1:0]  resp;
-    stat_evt_t   event_value;
-    cfg_t        committed;
+    int unsigned        seed;
+    logic        [ 7:0] addr;
+    logic        [31:0] data;
+    logic        [ 1:0] resp;
+    stat_evt_t          event_value;
+    cfg_t               committed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model_reset();
@@ -400,8 +400,12 @@ module apv_regs_tb
 
     $display("apv_regs_tb: illegal values");
     for (int i = 0; i < 64; i++) begin
-      write_reg(8'h08, {5'd0, 11'($urandom_range(0, 40) + (i < 32 ? 0 : 1000 + 30 * i)),
-                        5'd0, 11'($urandom_range(0, 2047))}, 4'hF);
+      write_reg(8'h08, {
+                5'd0,
+                11'($urandom_range(0, 40) + (i < 32 ? 0 : 1000 + 30 * i)),
+                5'd0,
+                11'($urandom_range(0, 2047))
+                }, 4'hF);
       read_check(8'h08);
     end
     for (int cand = 0; cand < 8; cand++) begin
@@ -409,8 +413,7 @@ module apv_regs_tb
       read_check(8'h1C);
     end
     for (int e = 0; e < 16; e++) begin
-      write_reg(8'h18, {9'd0, 4'(e), 3'(e), 1'b0, 4'(e + 1), 3'(e), 1'b0, 4'(e), 3'(7 - e)},
-                4'hF);
+      write_reg(8'h18, {9'd0, 4'(e), 3'(e), 1'b0, 4'(e + 1), 3'(e), 1'b0, 4'(e), 3'(7 - e)}, 4'hF);
       read_check(8'h18);
       check(cfg_next == model_cfg(), "o_cfg_next differs after a LINK0 write");
     end
@@ -423,6 +426,42 @@ module apv_regs_tb
       if ($urandom_range(0, 9) == 0) read_check(8'($urandom) & 8'hFC);
     end
     read_all();
+
+    $display("apv_regs_tb: a second address or data beat waits for the first write");
+    for (int order = 0; order < 2; order++) begin
+      @(negedge clk);
+      if (order == 0) begin
+        awvalid = 1'b1;
+        awaddr  = 8'h0C;
+      end else begin
+        wvalid = 1'b1;
+        wdata  = 32'h155;
+        wstrb  = 4'hF;
+      end
+      @(negedge clk);
+      if (order == 0) begin
+        awaddr = 8'h04;
+      end else begin
+        wdata = 32'h0;
+      end
+      repeat (3) begin
+        check(order == 0 ? !awready : !wready, "a second beat was accepted before the write");
+        @(negedge clk);
+      end
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      if (order == 0) begin
+        send_w(32'h155, 4'hF, 0);
+      end else begin
+        send_aw(8'h0C, 0);
+      end
+      bready = 1'b1;
+      while (!bvalid) @(negedge clk);
+      @(negedge clk);
+      bready = 1'b0;
+      model[8'h0C] = 32'h155;
+      read_all();
+    end
 
     $display("apv_regs_tb: counters, interrupts and W1C");
     write_reg(8'h28, 32'h1, 4'h1);
@@ -441,6 +480,32 @@ module apv_regs_tb
     @(negedge clk);
     check(irq == |(model[8'h20][3:0] & model[8'h24][3:0]), "o_irq wrong after a clear");
 
+    $display("apv_regs_tb: each interrupt source alone");
+    for (int source = 0; source < 12; source++) begin
+      write_reg(8'h20, 32'hF, 4'h1);
+      @(negedge clk);
+      stat = '0;
+      case (source)
+        0: stat.batch_done = 1'b1;
+        1: stat.drop_fifo = 2'd1;
+        2: stat.drop_fifo = 2'd2;
+        3: stat.drop_cap = 1'b1;
+        4: stat.drop_unlinked = 1'b1;
+        5: stat.drop_table = 1'b1;
+        6: stat.drop_late = 1'b1;
+        7: stat.late = 1'b1;
+        8: stat.input_error = 1'b1;
+        9: stat.frame = 1'b1;
+        10: stat.born = 1'b1;
+        default: stat.ended = 1'b1;
+      endcase
+      model_events(stat);
+      @(negedge clk);
+      stat = '0;
+      read_check(8'h20);
+    end
+    read_all();
+
     $display("apv_regs_tb: an event in the cycle of a clearing write");
     drive_events(50);
     event_value = '0;
@@ -456,6 +521,7 @@ module apv_regs_tb
     foreach (counts[a]) counts[a] = 32'h0;
     model[8'h20] = 32'h9;
     read_all();
+    drive_events(20);
     write_reg(8'h28, 32'h0, 4'hF);
     write_reg(8'h28, 32'h1, 4'hE);
     drive_events(20);

@@ -180,6 +180,20 @@ def build(seed, max_particles):
     frame(peaks_of(flat_peak, 100, 200, 100), 200, 100, PACED)
     frame(peaks_of(arbitrary_peak, 400, 64, 16), 64, 16, PACED)
 
+    # Divider corners: zero and tiny Gaussian denominators, large numerators, clamps
+    corners = []
+    for centre in (32, 33, 31, 34, 40, 64, 65):
+        for left, right in ((1023, 0), (0, 1023), (1023, 1), (2, 1023)):
+            for y in (0, 7, 15):
+                corners.append(dict(x=rng.choice([0, 5, 63]), y=y,
+                                    cross=[centre, left, right, right, left], sat=False,
+                                    border=False, frame_bit=0))
+    corners.append(dict(x=63, y=15, cross=[0, 0, 1023, 0, 1023], sat=True, border=True,
+                        frame_bit=0))
+    corners.append(dict(x=0, y=0, cross=[0, 1023, 0, 1023, 0], sat=True, border=True,
+                        frame_bit=0))
+    frame(corners, 64, 16, PACED)
+
     # Empty frame, then a stop marker
     frame([], 320, 240, PACED)
     stop = rng.getrandbits(74)
@@ -193,6 +207,7 @@ def build(seed, max_particles):
     burst = FIFO_PEAKS + 260
     assert burst < max_particles
     frame(peaks_of(gaussian_peak, burst, 1280, 1024), 1280, 1024, BURST)
+    frame(peaks_of(gaussian_peak, 30, 1280, 1024), 1280, 1024, PACED)
 
     # Junk traffic cut by a reset, then a clean frame
     for _ in range(120):

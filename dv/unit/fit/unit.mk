@@ -19,9 +19,9 @@ FIT_UNIT_SIM_FLAGS := --binary --timing --assert \
 FIT_UNIT_SEEDS := 11 23 47
 FIT_UNIT_MAX_PARTICLES := 1024
 
-.PHONY: unit-fit unit-fit-fit unit-fit-regs
+.PHONY: unit-fit unit-fit-fit unit-fit-regs unit-fit-header
 
-unit-fit: unit-fit-fit unit-fit-regs
+unit-fit: unit-fit-fit unit-fit-regs unit-fit-header
 
 unit-fit-fit:
 	@mkdir -p $(FIT_UNIT_BUILD)
@@ -63,3 +63,10 @@ unit-fit-regs:
 	  fi; \
 	done; \
 	exit $$status
+
+unit-fit-header:
+	@mkdir -p $(FIT_UNIT_BUILD)
+	@echo "unit-fit: checking sw/apv_regs.h"
+	$(CC) -O2 -std=c99 -Wall -Wextra -pedantic -Werror -Isw $(FIT_UNIT_DIR)/apv_regs_h_test.c \
+	  -o $(FIT_UNIT_BUILD)/apv_regs_h_test
+	$(FIT_UNIT_BUILD)/apv_regs_h_test

@@ -26,49 +26,51 @@ module apv_pstore_tb;
   localparam int unsigned STYLE_EDGES = 6;
   localparam int unsigned STYLES = 7;
 
-  logic                      clk;
-  logic                      rst_n;
-  logic                      in_valid;
-  logic                      in_ready;
-  fit_out_t                  in_entry;
-  slot_desc_t [   SLOTS-1:0] desc;
-  logic                      close_valid;
-  logic       [  SLOT_W-1:0] close_slot;
-  logic       [   PORTS-1:0] req_valid;
-  logic       [   PORTS-1:0] req_ready;
-  ps_req_t    [   PORTS-1:0] req;
-  logic       [   PORTS-1:0] rsp_valid;
-  ps_rsp_t    [   PORTS-1:0] rsp;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     in_valid;
+  logic                     in_ready;
+  fit_out_t                 in_entry;
+  slot_desc_t  [ SLOTS-1:0] desc;
+  logic                     close_valid;
+  logic        [SLOT_W-1:0] close_slot;
+  logic        [ PORTS-1:0] req_valid;
+  logic        [ PORTS-1:0] req_ready;
+  ps_req_t     [ PORTS-1:0] req;
+  logic        [ PORTS-1:0] rsp_valid;
+  ps_rsp_t     [ PORTS-1:0] rsp;
 
-  logic                      port_valid     [PORTS];
-  ps_req_t                   port_req       [PORTS];
+  logic                     port_valid    [PORTS];
+  ps_req_t                  port_req      [PORTS];
 
-  int unsigned               cycle;
-  int unsigned               errors;
-  int unsigned               checks;
-  int unsigned               max_wait       [PORTS];
+  int unsigned              cycle;
+  int unsigned              errors;
+  int unsigned              checks;
+  int unsigned              max_wait      [PORTS];
+  int unsigned              dropped_sets;
+  int unsigned              total_walked;
 
   // Expected contents per slot
-  int unsigned               exp_frame      [SLOTS];
-  int unsigned               exp_width      [SLOTS];
-  int unsigned               exp_height     [SLOTS];
-  int unsigned               exp_count      [SLOTS];
-  link_t                     exp_link       [SLOTS];
-  fit_eof_t                  exp_eof        [SLOTS];
-  int unsigned               exp_x          [SLOTS] [MAX_PARTICLES];
-  int unsigned               exp_y          [SLOTS] [MAX_PARTICLES];
-  int unsigned               exp_amp        [SLOTS] [MAX_PARTICLES];
-  bit                        exp_sat        [SLOTS] [MAX_PARTICLES];
-  bit                        exp_fallback   [SLOTS] [MAX_PARTICLES];
-  bit                        exp_set        [SLOTS] [MAX_PARTICLES];
+  int unsigned              exp_frame     [SLOTS];
+  int unsigned              exp_width     [SLOTS];
+  int unsigned              exp_height    [SLOTS];
+  int unsigned              exp_count     [SLOTS];
+  link_t                    exp_link      [SLOTS];
+  fit_eof_t                 exp_eof       [SLOTS];
+  int unsigned              exp_x         [SLOTS] [MAX_PARTICLES];
+  int unsigned              exp_y         [SLOTS] [MAX_PARTICLES];
+  int unsigned              exp_amp       [SLOTS] [MAX_PARTICLES];
+  bit                       exp_sat       [SLOTS] [MAX_PARTICLES];
+  bit                       exp_fallback  [SLOTS] [MAX_PARTICLES];
+  bit                       exp_set       [SLOTS] [MAX_PARTICLES];
 
   // Frame progress
-  fit_out_t                  entries        [$];
-  int unsigned               sent_frames;
-  int unsigned               closed_frames;
-  int unsigned               walked_frames;
-  int unsigned               close_queue    [$];
-  bit                        stop_traffic;
+  fit_out_t                 entries       [    $];
+  int unsigned              sent_frames;
+  int unsigned              closed_frames;
+  int unsigned              walked_frames;
+  int unsigned              close_queue   [    $];
+  bit                       stop_traffic;
 
   apv_pstore #(
       .MAX_WIDTH    (MAX_WIDTH),
@@ -237,12 +239,20 @@ module apv_pstore_tb;
   endtask
 
   // One access, response checked two cycles after acceptance
-  task automatic access(input int unsigned port, input ps_op_e op, input int unsigned slot,
-                        input int unsigned addr, output ps_rsp_t result);
+  task automatic access (input int unsigned port, input ps_op_e op, input int unsigned slot,
+                         input int unsigned addr, output ps_rsp_t result);
+    bit filling;
+    access_filling(port, op, slot, addr, result, filling);
+  endtask
+
+  // One access, also telling whether its slot was filling when it was accepted
+  task automatic access_filling(input int unsigned port, input ps_op_e op, input int unsigned slot,
+                                input int unsigned addr, output ps_rsp_t result,
+                                output bit filling);
     int unsigned waited = 0;
     int unsigned accepted;
     port_valid[port] = 1'b1;
-    port_req[port] = '{op: op, slot: SLOT_W'(slot), addr: PART_W'(addr)};
+    port_req[port]   = '{op: op, slot: SLOT_W'(slot), addr: PART_W'(addr)};
     #1;
     while (!req_ready[port]) begin
       @(negedge clk);
@@ -251,6 +261,7 @@ module apv_pstore_tb;
     end
     if (waited > max_wait[port]) max_wait[port] = waited;
     accepted = cycle;
+    filling  = (desc[slot].state == SLOT_FILLING);
     @(negedge clk);
     port_valid[port] = 1'b0;
     result = '0;
@@ -261,8 +272,8 @@ module apv_pstore_tb;
     if (rsp_valid[port]) fail($sformatf("port %0d response one cycle after acceptance", port));
     @(negedge clk);
     if (!rsp_valid[port] || cycle != accepted + PS_READ_LATENCY) begin
-      fail($sformatf("port %0d response missing %0d cycles after acceptance", port,
-                     PS_READ_LATENCY));
+      fail($sformatf("port %0d response missing %0d cycles after acceptance", port, PS_READ_LATENCY
+           ));
     end
     result = rsp[port];
   endtask
@@ -280,7 +291,7 @@ module apv_pstore_tb;
         int unsigned index;
         int unsigned previous;
         int unsigned steps;
-        access(port, PS_HEAD, slot, (by << BINX_W) | bx, result);
+        access (port, PS_HEAD, slot, (by << BINX_W) | bx, result);
         checks++;
         if (!result.head.nonempty) continue;
         index = int'(result.head.index);
@@ -288,11 +299,17 @@ module apv_pstore_tb;
         steps = 0;
         forever begin
           if (index >= exp_count[slot] || index >= previous || steps > exp_count[slot]) begin
-            fail($sformatf("slot %0d bin (%0d,%0d) list reaches index %0d after %0d", slot, bx,
-                           by, index, previous));
+            fail($sformatf(
+                 "slot %0d bin (%0d,%0d) list reaches index %0d after %0d",
+                 slot,
+                 bx,
+                 by,
+                 index,
+                 previous
+                 ));
             break;
           end
-          access(port, PS_REC, slot, index, result);
+          access (port, PS_REC, slot, index, result);
           checks++;
           seen[index]++;
           if (((exp_x[slot][index] >> 9) != bx) || ((exp_y[slot][index] >> 9) != by)
@@ -301,8 +318,16 @@ module apv_pstore_tb;
               || (int'(result.rec.amp) != exp_amp[slot][index])
               || (result.rec.sat != exp_sat[slot][index])
               || (result.rec.fallback != exp_fallback[slot][index])) begin
-            fail($sformatf("slot %0d record %0d found in bin (%0d,%0d) as %0d/%0d/%0d", slot,
-                           index, bx, by, result.rec.xoff, result.rec.yoff, result.rec.amp));
+            fail($sformatf(
+                 "slot %0d record %0d found in bin (%0d,%0d) as %0d/%0d/%0d",
+                 slot,
+                 index,
+                 bx,
+                 by,
+                 result.rec.xoff,
+                 result.rec.yoff,
+                 result.rec.amp
+                 ));
           end
           previous = index;
           steps++;
@@ -312,14 +337,21 @@ module apv_pstore_tb;
       end
     end
 
-    // Bins past the geometry read as empty
-    repeat (4) begin
+    // Bins past the geometry read as empty, first those just past the right and bottom edges
+    for (int probe = 0; probe < 6; probe++) begin
       int unsigned bx = $urandom_range((1 << BINX_W) - 1, bins_of(exp_width[slot]));
       int unsigned by = $urandom_range((1 << BINY_W) - 1);
-      access(port, PS_HEAD, slot, (by << BINX_W) | bx, result);
+      if (probe == 0) begin
+        bx = bins_of(exp_width[slot]);
+        by = $urandom_range(bins_of(exp_height[slot]) - 1);
+      end else if (probe == 1 && bins_of(exp_height[slot]) < (1 << BINY_W)) begin
+        bx = $urandom_range(bins_of(exp_width[slot]) - 1);
+        by = bins_of(exp_height[slot]);
+      end
+      access (port, PS_HEAD, slot, (by << BINX_W) | bx, result);
       checks++;
-      if (result.head.nonempty) fail($sformatf("slot %0d bin (%0d,%0d) outside the frame", slot,
-                                               bx, by));
+      if (result.head.nonempty)
+        fail($sformatf("slot %0d bin (%0d,%0d) outside the frame", slot, bx, by));
     end
   endtask
 
@@ -328,16 +360,19 @@ module apv_pstore_tb;
     ps_rsp_t result;
     int      filling;
     for (int index = 0; index < int'(exp_count[slot]); index++) begin
-      access(2, PS_LINKED, slot, index, result);
+      access (2, PS_LINKED, slot, index, result);
       checks++;
-      if (result.linked) fail($sformatf("slot %0d record %0d linked when stored", slot, index));
+      if (result.linked != exp_set[slot][index]) begin
+        fail($sformatf("slot %0d record %0d linked %0b when first read", slot, index, result.linked
+             ));
+      end
       if ($urandom_range(1)) begin
-        access(2, PS_SET, slot, index, result);
+        access (2, PS_SET, slot, index, result);
         exp_set[slot][index] = 1'b1;
       end
     end
     for (int index = 0; index < int'(exp_count[slot]); index++) begin
-      access(2, PS_LINKED, slot, index, result);
+      access (2, PS_LINKED, slot, index, result);
       checks++;
       if (result.linked != exp_set[slot][index]) begin
         fail($sformatf("slot %0d record %0d linked %0b after sets", slot, index, result.linked));
@@ -351,9 +386,14 @@ module apv_pstore_tb;
     end
     if (filling >= 0) begin
       repeat (8) begin
-        access(2, PS_SET, filling, $urandom_range(MAX_PARTICLES - 1), result);
-        access(2, ps_op_e'($urandom_range(2)), filling, $urandom_range(MAX_PARTICLES - 1),
-               result);
+        int unsigned index = $urandom_range(MAX_PARTICLES - 1);
+        bit          dropped;
+
+        // A set that meets the slot after its close is a real set
+        access_filling(2, PS_SET, filling, index, result, dropped);
+        if (dropped) dropped_sets++;
+        else if (index < exp_count[filling]) exp_set[filling][index] = 1'b1;
+        access (2, ps_op_e'($urandom_range(2)), filling, $urandom_range(MAX_PARTICLES - 1), result);
       end
     end
   endtask
@@ -368,10 +408,67 @@ module apv_pstore_tb;
         || entry.truncated != exp_eof[slot].truncated
         || entry.fifo_drops != exp_eof[slot].fifo_drops
         || entry.cap_drops != exp_eof[slot].cap_drops) begin
-      fail($sformatf("slot %0d descriptor state %0d frame %0d count %0d, expected frame %0d count %0d",
-                     slot, entry.state, entry.frame, entry.count, exp_frame[slot],
-                     exp_count[slot]));
+      fail($sformatf(
+           "slot %0d descriptor state %0d frame %0d count %0d, expected frame %0d count %0d",
+           slot,
+           entry.state,
+           entry.frame,
+           entry.count,
+           exp_frame[slot],
+           exp_count[slot]
+           ));
     end
+  endtask
+
+  // Read records on one slot from every port back to back, so all ports meet on one RAM
+  task automatic burst(input int unsigned port, input int unsigned slot);
+    int unsigned accepted_at[$];
+    int unsigned wanted[$];
+    int unsigned received = 0;
+    fork
+      begin
+        for (int request = 0; request < 24; request++) begin
+          int unsigned index = $urandom_range(exp_count[slot] - 1);
+          int unsigned waited = 0;
+          port_valid[port] = 1'b1;
+          port_req[port]   = '{op: PS_REC, slot: SLOT_W'(slot), addr: PART_W'(index)};
+          #1;
+          while (!req_ready[port]) begin
+            @(negedge clk);
+            #1;
+            waited++;
+          end
+          if (waited > max_wait[port]) max_wait[port] = waited;
+          accepted_at.push_back(cycle);
+          wanted.push_back(index);
+          @(negedge clk);
+        end
+        port_valid[port] = 1'b0;
+      end
+      begin
+        while (received < 24) begin
+          @(negedge clk);
+          if (rsp_valid[port]) begin
+            int unsigned index;
+            if (wanted.size() == 0) begin
+              fail($sformatf("port %0d response without a request", port));
+              break;
+            end
+            index = wanted.pop_front();
+            if (cycle != accepted_at.pop_front() + PS_READ_LATENCY) begin
+              fail($sformatf("port %0d burst response late", port));
+            end
+            if ((int'(rsp[port].rec.xoff) != (exp_x[slot][index] & 511))
+                || (int'(rsp[port].rec.yoff) != (exp_y[slot][index] & 511))
+                || (int'(rsp[port].rec.amp) != exp_amp[slot][index])) begin
+              fail($sformatf("port %0d burst read of record %0d", port, index));
+            end
+            received++;
+            checks++;
+          end
+        end
+      end
+    join
   endtask
 
   // Walk one closed frame with all three ports
@@ -390,16 +487,23 @@ module apv_pstore_tb;
         fail($sformatf("frame %0d record %0d found %0d times", frame, index, seen[index]));
       end
     end
+    if (exp_count[slot] > 0) begin
+      fork
+        burst(0, slot);
+        burst(1, slot);
+        burst(2, slot);
+      join
+    end
+    total_walked++;
   endtask
 
   // Follow close pulses
   always @(negedge clk) begin
     if (rst_n && close_valid) begin
-      int unsigned frame = closed_frames;
-      if (int'(close_slot) != int'(frame % SLOTS)) begin
-        fail($sformatf("close of slot %0d, expected frame %0d", close_slot, frame));
+      if (int'(close_slot) != int'(closed_frames % SLOTS)) begin
+        fail($sformatf("close of slot %0d, expected frame %0d", close_slot, closed_frames));
       end
-      close_queue.push_back(frame);
+      close_queue.push_back(closed_frames);
       closed_frames++;
     end
   end
@@ -470,7 +574,7 @@ module apv_pstore_tb;
 
     // An empty slot has no bins
     fork
-      access(0, PS_HEAD, 1, 0, result);
+      access (0, PS_HEAD, 1, 0, result);
       begin
         make_frame(0, STYLE_SMALL);
         send_entries(0);
@@ -494,13 +598,15 @@ module apv_pstore_tb;
     closed_frames = 0;
     walked_frames = 0;
     stop_traffic = 1'b0;
+    dropped_sets = 0;
+    total_walked = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_entry = '0;
     for (int port = 0; port < PORTS; port++) begin
       port_valid[port] = 1'b0;
-      port_req[port] = '0;
-      max_wait[port] = 0;
+      port_req[port]   = '0;
+      max_wait[port]   = 0;
     end
     $display("apv_pstore_tb: %0dx%0d, %0d particles, seed %0d", MAX_WIDTH, MAX_HEIGHT,
              MAX_PARTICLES, seed);
@@ -517,7 +623,9 @@ module apv_pstore_tb;
       $display("port %0d waited at most %0d cycles for a grant", port, max_wait[port]);
       if (max_wait[port] > PORTS - 1) fail($sformatf("port %0d starved", port));
     end
-    $display("apv_pstore_tb: %0d frames walked, %0d checks, %0d errors", walked_frames, checks,
+    $display("%0d sets met a filling slot and were dropped", dropped_sets);
+    if (dropped_sets == 0) fail("no set met a filling slot");
+    $display("apv_pstore_tb: %0d frames walked, %0d checks, %0d errors", total_walked, checks,
              errors);
     if (errors == 0) $display("PASS apv_pstore_tb");
     else $display("FAIL apv_pstore_tb");

@@ -46,83 +46,84 @@ module apv_search_tb #(
 
   // Expected track result
   typedef struct {
-    bit               has_cand;
-    logic [PART_W-1:0] particle;
-    logic [KEY_W-1:0] key;
+    bit                 has_cand;
+    logic [PART_W-1:0]  particle;
+    logic [KEY_W-1:0]   key;
     logic [ROUND_W-1:0] round;
-    logic [RANK_W-1:0] rank;
+    logic [RANK_W-1:0]  rank;
   } claim_exp_t;
 
-  logic clk;
-  logic rst_n;
+  logic                      clk;
+  logic                      rst_n;
 
-  link_ctx_t ctx;
-  logic      abort;
-  logic      idle;
-  logic      job_valid;
-  logic      job_ready;
-  job_t      job;
-  logic      claim_valid;
-  logic      claim_ready;
-  claim_t    claim;
-  logic      birth_valid;
-  logic      birth_ready;
-  birth_t    birth;
+  link_ctx_t                 ctx;
+  logic                      abort;
+  logic                      idle;
+  logic                      job_valid;
+  logic                      job_ready;
+  job_t                      job;
+  logic                      claim_valid;
+  logic                      claim_ready;
+  claim_t                    claim;
+  logic                      birth_valid;
+  logic                      birth_ready;
+  birth_t                    birth;
 
-  logic    [PS_LANES-1:0] ps_req_valid;
-  logic    [PS_LANES-1:0] ps_req_ready;
-  ps_req_t [PS_LANES-1:0] ps_req;
-  logic    [PS_LANES-1:0] ps_rsp_valid;
-  ps_rsp_t [PS_LANES-1:0] ps_rsp;
+  logic       [PS_LANES-1:0] ps_req_valid;
+  logic       [PS_LANES-1:0] ps_req_ready;
+  ps_req_t    [PS_LANES-1:0] ps_req;
+  logic       [PS_LANES-1:0] ps_rsp_valid;
+  ps_rsp_t    [PS_LANES-1:0] ps_rsp;
 
   // Store contents, every slot and word
-  head_t head_mem   [SLOTS][STORE_WORDS];
-  prec_t rec_mem    [SLOTS][STORE_WORDS];
-  bit    linked_mem [SLOTS][STORE_WORDS];
-  int    slot_count [SLOTS];
+  head_t                     head_mem          [      SLOTS] [STORE_WORDS];
+  prec_t                     rec_mem           [      SLOTS] [STORE_WORDS];
+  bit                        linked_mem        [      SLOTS] [STORE_WORDS];
+  int                        slot_count        [      SLOTS];
 
   // Particles of frames k, k+1 and k+2 as the model sees them
-  int role_slot  [ROLES];
-  int role_count [ROLES];
-  int part_x     [ROLES][STORE_WORDS];
-  int part_y     [ROLES][STORE_WORDS];
-  int part_amp   [ROLES][STORE_WORDS];
-  bit part_sat   [ROLES][STORE_WORDS];
-  bit part_fb    [ROLES][STORE_WORDS];
-  bit part_linked[STORE_WORDS];
+  int                        role_slot         [      ROLES];
+  int                        role_count        [      ROLES];
+  int                        part_x            [      ROLES] [STORE_WORDS];
+  int                        part_y            [      ROLES] [STORE_WORDS];
+  int                        part_amp          [      ROLES] [STORE_WORDS];
+  bit                        part_sat          [      ROLES] [STORE_WORDS];
+  bit                        part_fallback     [      ROLES] [STORE_WORDS];
+  bit                        part_linked       [STORE_WORDS];
 
   // Radii and limits of the running scenario
-  scenario_t   sc;
-  longint      r1_sq;
-  longint      r2_sq;
-  longint      rb_sq;
-  int          bins_x;
-  int          bins_y;
+  scenario_t                 scene;
+  longint                    r1_sq;
+  longint                    r2_sq;
+  longint                    rb_sq;
+  int                        bins_x;
+  int                        bins_y;
 
   // Job queue and expectations
-  job_t        job_queue[$];
-  claim_exp_t  claim_exp[int];
-  birth_t      birth_exp[int];
-  bit          tag_busy [BIRTH_TAGS];
-  int          jobs_accepted;
-  int          claims_seen;
-  int          births_seen;
-  int          births_found;
-  int          claims_with_cand;
-  int          errors;
-  bit          hold_jobs;
-  longint      cycle;
-  longint      first_job_cycle;
-  longint      last_result_cycle;
-  longint      reads     [PS_LANES];
-  longint      read_kinds[4];
-  longint      busy_cycles[PS_LANES];
+  job_t                      job_queue         [          $];
+  claim_exp_t                claim_exp         [int];
+  birth_t                    birth_exp         [int];
+  bit                        tag_busy          [ BIRTH_TAGS];
+  int                        jobs_accepted;
+  int                        claims_seen;
+  int                        births_seen;
+  int                        births_found;
+  int                        claims_with_cand;
+  int                        errors;
+  bit                        hold_jobs;
+  longint                    cycle;
+  int                        reset_cycles;
+  longint                    first_job_cycle;
+  longint                    last_result_cycle;
+  longint                    reads             [   PS_LANES];
+  longint                    read_kinds        [          4];
+  longint                    busy_cycles       [   PS_LANES];
 
   // Store port pipelines
-  logic    [PS_LANES-1:0] stage0_valid;
-  ps_rsp_t [PS_LANES-1:0] stage0_data;
-  logic    [PS_LANES-1:0] stage1_valid;
-  ps_rsp_t [PS_LANES-1:0] stage1_data;
+  logic       [PS_LANES-1:0] stage0_valid;
+  ps_rsp_t    [PS_LANES-1:0] stage0_data;
+  logic       [PS_LANES-1:0] stage1_valid;
+  ps_rsp_t    [PS_LANES-1:0] stage1_data;
 
   apv_search #(
       .CONTEXTS(CONTEXTS)
@@ -157,7 +158,7 @@ module apv_search_tb #(
   function automatic void fail(input string text);
     errors++;
     if (errors <= 20) begin
-      $display("[%0d] ERROR %s: %s", cycle, sc.name, text);
+      $display("[%0d] ERROR %s: %s", cycle, scene.name, text);
     end
   endfunction
 
@@ -212,10 +213,10 @@ module apv_search_tb #(
     longint     q1x;
     longint     q1y;
     longint     d;
-    longint     kept_d  [$];
-    int         kept_i  [$];
-    longint     keys    [$];
-    int         order   [$];
+    longint     kept_d [$];
+    int         kept_i [$];
+    longint     keys   [$];
+    int         order  [$];
     int         place;
     longint     cost;
     longint     q2x;
@@ -227,12 +228,14 @@ module apv_search_tb #(
       d = dist2(part_x[ROLE_K1][i], part_y[ROLE_K1][i], q1x, q1y);
       if (d <= r1_sq) begin
         place = 0;
-        while (place < kept_d.size() && pair_less(kept_d[place], kept_i[place], d, i)) begin
+        while (place < kept_d.size() && pair_less(
+            kept_d[place], kept_i[place], d, i
+        )) begin
           place++;
         end
         kept_d.insert(place, d);
         kept_i.insert(place, i);
-        if (kept_d.size() > sc.max_cand) begin
+        if (kept_d.size() > scene.max_cand) begin
           void'(kept_d.pop_back());
           void'(kept_i.pop_back());
         end
@@ -248,8 +251,9 @@ module apv_search_tb #(
 
     for (int n = 0; n < kept_i.size(); n++) begin
       place = 0;
-      while (place < order.size()
-             && pair_less(keys[order[place]], kept_i[order[place]], keys[n], kept_i[n])) begin
+      while (place < order.size() && pair_less(
+          keys[order[place]], kept_i[order[place]], keys[n], kept_i[n]
+      )) begin
         place++;
       end
       order.insert(place, n);
@@ -298,7 +302,7 @@ module apv_search_tb #(
       result.oy       = POS_W'(part_y[ROLE_K][best_i]);
       result.amp      = AMP_W'(part_amp[ROLE_K][best_i]);
       result.sat      = part_sat[ROLE_K][best_i];
-      result.fallback = part_fb[ROLE_K][best_i];
+      result.fallback = part_fallback[ROLE_K][best_i];
     end
     return result;
   endfunction
@@ -313,7 +317,7 @@ module apv_search_tb #(
   function automatic int place_axis(input int value, input int limit);
     int bin;
     value = clamp(value, 0, limit);
-    if (pct_hit(sc.edge_pct) != 0) begin
+    if (pct_hit(scene.edge_pct) != 0) begin
       bin   = value >> 9;
       value = (($urandom_range(1, 0) != 0) ? (bin << 9) : ((bin << 9) + 511));
       value = clamp(value, 0, limit);
@@ -333,18 +337,18 @@ module apv_search_tb #(
     end
     for (by = 0; by < bins_y; by++) begin
       for (bx = 0; bx < bins_x; bx++) begin
-        head_mem[slot][(by << BINX_W) | bx].nonempty = 1'b0;
+        head_mem[slot][(by<<BINX_W)|bx].nonempty = 1'b0;
       end
     end
     for (int i = 0; i < count; i++) begin
-      bx   = part_x[role][i] >> OFF_W;
-      by   = part_y[role][i] >> OFF_W;
-      addr = (by << BINX_W) | bx;
+      bx                        = part_x[role][i] >> OFF_W;
+      by                        = part_y[role][i] >> OFF_W;
+      addr                      = (by << BINX_W) | bx;
       rec_mem[slot][i].xoff     = OFF_W'(part_x[role][i]);
       rec_mem[slot][i].yoff     = OFF_W'(part_y[role][i]);
       rec_mem[slot][i].amp      = AMP_W'(part_amp[role][i]);
       rec_mem[slot][i].sat      = part_sat[role][i];
-      rec_mem[slot][i].fallback = part_fb[role][i];
+      rec_mem[slot][i].fallback = part_fallback[role][i];
       if (head_mem[slot][addr].nonempty) begin
         rec_mem[slot][i].next = head_mem[slot][addr].index;
       end else begin
@@ -366,11 +370,21 @@ module apv_search_tb #(
     bit b;
     for (int i = role_count[role] - 1; i > 0; i--) begin
       j = $urandom_range(i, 0);
-      t = part_x[role][i]; part_x[role][i] = part_x[role][j]; part_x[role][j] = t;
-      t = part_y[role][i]; part_y[role][i] = part_y[role][j]; part_y[role][j] = t;
-      t = part_amp[role][i]; part_amp[role][i] = part_amp[role][j]; part_amp[role][j] = t;
-      b = part_sat[role][i]; part_sat[role][i] = part_sat[role][j]; part_sat[role][j] = b;
-      b = part_fb[role][i]; part_fb[role][i] = part_fb[role][j]; part_fb[role][j] = b;
+      t = part_x[role][i];
+      part_x[role][i] = part_x[role][j];
+      part_x[role][j] = t;
+      t = part_y[role][i];
+      part_y[role][i] = part_y[role][j];
+      part_y[role][j] = t;
+      t = part_amp[role][i];
+      part_amp[role][i] = part_amp[role][j];
+      part_amp[role][j] = t;
+      b = part_sat[role][i];
+      part_sat[role][i] = part_sat[role][j];
+      part_sat[role][j] = b;
+      b = part_fallback[role][i];
+      part_fallback[role][i] = part_fallback[role][j];
+      part_fallback[role][j] = b;
     end
   endtask
 
@@ -383,11 +397,25 @@ module apv_search_tb #(
 
   // Step of exactly one radius along an axis
   function automatic void axis_step(input int radius, output int dx, output int dy);
-    unique case ($urandom_range(3, 0))
-      0: begin dx = radius; dy = 0; end
-      1: begin dx = -radius; dy = 0; end
-      2: begin dx = 0; dy = radius; end
-      default: begin dx = 0; dy = -radius; end
+    int direction;
+    direction = $urandom_range(3, 0);
+    unique case (direction)
+      0: begin
+        dx = radius;
+        dy = 0;
+      end
+      1: begin
+        dx = -radius;
+        dy = 0;
+      end
+      2: begin
+        dx = 0;
+        dy = radius;
+      end
+      default: begin
+        dx = 0;
+        dy = -radius;
+      end
     endcase
   endfunction
 
@@ -397,13 +425,13 @@ module apv_search_tb #(
     int n;
     n = role_count[role];
     if (x < 0 || x > x_limit || y < 0 || y > y_limit || n >= STORE_WORDS) return;
-    part_x[role][n]   = x;
-    part_y[role][n]   = y;
+    part_x[role][n] = x;
+    part_y[role][n] = y;
     part_amp[role][n] = $urandom_range(1023, 0);
     part_sat[role][n] = 1'($urandom_range(9, 0) == 0);
-    part_fb[role][n]  = 1'($urandom_range(9, 0) == 0);
+    part_fallback[role][n] = 1'($urandom_range(9, 0) == 0);
     if (role == ROLE_K) part_linked[n] = 1'b0;
-    role_count[role]  = n + 1;
+    role_count[role] = n + 1;
   endfunction
 
   // Put a candidate exactly on r1 and its continuation exactly on r2
@@ -464,14 +492,14 @@ module apv_search_tb #(
     int j;
     job_t query;
 
-    x_limit = 32 * (sc.width - 1);
-    y_limit = 32 * (sc.height - 1);
-    bins_x  = (sc.width + 15) / 16;
-    bins_y  = (sc.height + 15) / 16;
-    r1_sq   = radius_sq(sc.r1);
-    r2_sq   = radius_sq(sc.r2);
-    rb_sq   = radius_sq(sc.rb);
-    n       = sc.particles;
+    x_limit = 32 * (scene.width - 1);
+    y_limit = 32 * (scene.height - 1);
+    bins_x  = (scene.width + 15) / 16;
+    bins_y  = (scene.height + 15) / 16;
+    r1_sq   = radius_sq(scene.r1);
+    r2_sq   = radius_sq(scene.r2);
+    rb_sq   = radius_sq(scene.rb);
+    n       = scene.particles;
     ax      = new[n];
     ay      = new[n];
     ux      = new[n];
@@ -481,65 +509,71 @@ module apv_search_tb #(
     for (int i = 0; i < n; i++) begin
       ax[i] = $urandom_range(x_limit, 0);
       ay[i] = $urandom_range(y_limit, 0);
-      ux[i] = $urandom_range(2 * sc.max_disp, 0) - sc.max_disp;
-      uy[i] = $urandom_range(2 * sc.max_disp, 0) - sc.max_disp;
+      ux[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
+      uy[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
     end
 
     // Frames k, k+1 and k+2, with twins and extra strays
     for (int role = 0; role < ROLES; role++) begin
       role_count[role] = 0;
-      for (int i = 0; i < n + sc.extras && role_count[role] < STORE_WORDS; i++) begin
+      for (int i = 0; i < n + scene.extras && role_count[role] < STORE_WORDS; i++) begin
         int x;
         int y;
         if (i < n) begin
-          x = ax[i] + role * ux[i] + ((role == ROLE_K2) ? $urandom_range(2 * sc.noise, 0) - sc.noise : 0);
-          y = ay[i] + role * uy[i] + ((role == ROLE_K2) ? $urandom_range(2 * sc.noise, 0) - sc.noise : 0);
+          x = ax[i] + role * ux[i] +
+              ((role == ROLE_K2) ? $urandom_range(2 * scene.noise, 0) - scene.noise : 0);
+          y = ay[i] + role * uy[i] +
+              ((role == ROLE_K2) ? $urandom_range(2 * scene.noise, 0) - scene.noise : 0);
         end else begin
           x = $urandom_range(x_limit, 0);
           y = $urandom_range(y_limit, 0);
         end
-        if (role_count[role] > 0 && pct_hit(sc.twin_pct) != 0) begin
+        if (role_count[role] > 0 && pct_hit(scene.twin_pct) != 0) begin
           j = $urandom_range(role_count[role] - 1, 0);
           x = part_x[role][j];
           y = part_y[role][j];
         end
-        part_x[role][role_count[role]]   = place_axis(x, x_limit);
-        part_y[role][role_count[role]]   = place_axis(y, y_limit);
+        part_x[role][role_count[role]] = place_axis(x, x_limit);
+        part_y[role][role_count[role]] = place_axis(y, y_limit);
         part_amp[role][role_count[role]] = $urandom_range(1023, 0);
         part_sat[role][role_count[role]] = 1'($urandom_range(9, 0) == 0);
-        part_fb[role][role_count[role]]  = 1'($urandom_range(9, 0) == 0);
+        part_fallback[role][role_count[role]] = 1'($urandom_range(9, 0) == 0);
         role_count[role]++;
       end
       shuffle_role(role);
     end
     for (int i = 0; i < role_count[ROLE_K]; i++) begin
-      part_linked[i] = 1'(pct_hit(sc.linked_pct));
+      part_linked[i] = 1'(pct_hit(scene.linked_pct));
     end
 
     // Track jobs follow true particles, strays point anywhere including out of the frame
     job_queue.delete();
-    for (int t_index = 0; t_index < sc.tracks + sc.stray_tracks; t_index++) begin
+    for (int t_index = 0; t_index < scene.tracks + scene.stray_tracks; t_index++) begin
       query       = '0;
       query.kind  = JOB_TRACK;
       query.track = TRK_W'(t_index);
       query.round = ROUND_W'($urandom_range(2, 0));
       query.rank  = RANK_W'(($urandom_range(3, 0) == 0) ? $urandom_range(3, 0) : 0);
-      if (t_index < sc.tracks) begin
-        j        = t_index % n;
+      if (t_index < scene.tracks) begin
+        j = t_index % n;
         query.px = POS_W'(clamp(ax[j], 0, x_limit));
         query.py = POS_W'(clamp(ay[j], 0, y_limit));
-        query.vx = VEL_W'(clamp(ux[j] + $urandom_range(2 * sc.noise, 0) - sc.noise, -1023, 1023));
-        query.vy = VEL_W'(clamp(uy[j] + $urandom_range(2 * sc.noise, 0) - sc.noise, -1023, 1023));
-        if (pct_hit(sc.exact_pct) != 0) begin
+        query.vx =
+            VEL_W'(clamp(ux[j] + $urandom_range(2 * scene.noise, 0) - scene.noise, -1023, 1023));
+        query.vy =
+            VEL_W'(clamp(uy[j] + $urandom_range(2 * scene.noise, 0) - scene.noise, -1023, 1023));
+        if (pct_hit(scene.exact_pct) != 0) begin
           exact_track(query, x_limit, y_limit);
         end
       end else begin
         if ($urandom_range(1, 0) != 0) begin
-          query.px = POS_W'(($urandom_range(1, 0) != 0) ? $urandom_range(200, 0) : x_limit - $urandom_range(200, 0));
+          query.px = POS_W'(($urandom_range(1, 0) != 0) ? $urandom_range(200, 0) :
+                            x_limit - $urandom_range(200, 0));
           query.py = POS_W'($urandom_range(y_limit, 0));
         end else begin
           query.px = POS_W'($urandom_range(x_limit, 0));
-          query.py = POS_W'(($urandom_range(1, 0) != 0) ? $urandom_range(200, 0) : y_limit - $urandom_range(200, 0));
+          query.py = POS_W'(($urandom_range(1, 0) != 0) ? $urandom_range(200, 0) :
+                            y_limit - $urandom_range(200, 0));
         end
         query.vx = VEL_W'($urandom_range(2046, 0) - 1023);
         query.vy = VEL_W'($urandom_range(2046, 0) - 1023);
@@ -548,14 +582,14 @@ module apv_search_tb #(
     end
 
     // Birth queries at frame-(k+1) particles, mixed in at random places
-    for (int b = 0; b < sc.births; b++) begin
+    for (int b = 0; b < scene.births; b++) begin
       query          = '0;
       query.kind     = JOB_BIRTH;
       j              = $urandom_range(role_count[ROLE_K1] - 1, 0);
       query.particle = PART_W'(j);
       query.px       = POS_W'(part_x[ROLE_K1][j]);
       query.py       = POS_W'(part_y[ROLE_K1][j]);
-      if (pct_hit(sc.exact_pct) != 0) begin
+      if (pct_hit(scene.exact_pct) != 0) begin
         exact_birth(query, x_limit, y_limit);
       end
       job_queue.insert($urandom_range(job_queue.size(), 0), query);
@@ -580,12 +614,12 @@ module apv_search_tb #(
     ctx.slot_k   = SLOT_W'(role_slot[ROLE_K]);
     ctx.slot_k1  = SLOT_W'(role_slot[ROLE_K1]);
     ctx.slot_k2  = SLOT_W'(role_slot[ROLE_K2]);
-    ctx.width    = DIM_W'(sc.width);
-    ctx.height   = DIM_W'(sc.height);
+    ctx.width    = DIM_W'(scene.width);
+    ctx.height   = DIM_W'(scene.height);
     ctx.r1_sq    = DIST_W'(r1_sq);
     ctx.r2_sq    = DIST_W'(r2_sq);
     ctx.rb_sq    = BIRTH_DIST_W'(rb_sq);
-    ctx.max_cand = 3'(sc.max_cand);
+    ctx.max_cand = 3'(scene.max_cand);
   endtask
 
   // Answer store requests two cycles after acceptance
@@ -601,20 +635,25 @@ module apv_search_tb #(
         reads[lane]++;
         read_kinds[ps_req[lane].op]++;
         if (slot != role_slot[ROLE_K] && slot != role_slot[ROLE_K1] && slot != role_slot[ROLE_K2]) begin
-          fail($sformatf("lane %0d read slot %0d, which holds no frame of this linking", lane, slot));
+          fail($sformatf("lane %0d read slot %0d, which holds no frame of this linking", lane, slot
+               ));
         end
         unique case (ps_req[lane].op)
           PS_HEAD: begin
             if ((addr & ((1 << BINX_W) - 1)) >= bins_x || (addr >> BINX_W) >= bins_y) begin
-              fail($sformatf("lane %0d head read of bin (%0d, %0d) outside the frame", lane,
-                             addr & ((1 << BINX_W) - 1), addr >> BINX_W));
+              fail($sformatf(
+                   "lane %0d head read of bin (%0d, %0d) outside the frame",
+                   lane,
+                   addr & ((1 << BINX_W) - 1),
+                   addr >> BINX_W
+                   ));
             end
             data.head = head_mem[slot][addr];
           end
           PS_REC: begin
             if (addr >= slot_count[slot]) begin
-              fail($sformatf("lane %0d record read %0d beyond the %0d stored", lane, addr,
-                             slot_count[slot]));
+              fail($sformatf(
+                   "lane %0d record read %0d beyond the %0d stored", lane, addr, slot_count[slot]));
             end
             data.rec = rec_mem[slot][addr];
           end
@@ -631,7 +670,7 @@ module apv_search_tb #(
       stage0_data[lane]  <= data;
       stage1_valid[lane] <= rst_n && stage0_valid[lane];
       stage1_data[lane]  <= stage0_data[lane];
-      ps_req_ready[lane] <= 1'(pct_hit(sc.store_ready_pct));
+      ps_req_ready[lane] <= 1'(pct_hit(scene.store_ready_pct));
       if (rst_n && ps_req_valid[lane]) begin
         busy_cycles[lane]++;
       end
@@ -643,51 +682,51 @@ module apv_search_tb #(
 
   // Offer queued jobs, each birth with a free tag
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (!rst_n && job_ready) begin
+    bit offer;
+    cycle        <= cycle + 1;
+    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+    if (!rst_n && reset_cycles > 0 && job_ready) begin
       fail("job port ready in reset");
     end
-    begin
-      if (rst_n && job_valid && job_ready) begin
-        jobs_accepted++;
-        if (first_job_cycle < 0) first_job_cycle = cycle;
-        if (job.kind == JOB_TRACK) begin
-          claim_exp[int'(job.track)] = expect_track(job);
-        end else begin
-          birth_exp[int'(job.tag)] = expect_birth(job);
-        end
-        job_valid <= 1'b0;
+    if (rst_n && job_valid && job_ready) begin
+      jobs_accepted++;
+      if (first_job_cycle < 0) first_job_cycle = cycle;
+      if (job.kind == JOB_TRACK) begin
+        claim_exp[int'(job.track)] = expect_track(job);
+      end else begin
+        birth_exp[int'(job.tag)] = expect_birth(job);
       end
-      if (abort) begin
-        job_valid <= 1'b0;
-      end else if ((!job_valid || job_ready) && !hold_jobs && job_queue.size() > 0
-                   && pct_hit(sc.job_pct) != 0) begin
-        job_t next;
-        int   tag;
-        next = job_queue[0];
-        tag  = -1;
-        if (next.kind == JOB_BIRTH) begin
-          for (int t = 0; t < BIRTH_TAGS; t++) begin
-            if (!tag_busy[t] && tag < 0) tag = t;
-          end
+      job_valid <= 1'b0;
+    end
+    offer = !job_valid || (rst_n && job_ready);
+    if (abort) begin
+      job_valid <= 1'b0;
+    end else if (offer && !hold_jobs && job_queue.size() > 0 && pct_hit(scene.job_pct) != 0) begin
+      job_t next;
+      int   tag;
+      next = job_queue[0];
+      tag  = -1;
+      if (next.kind == JOB_BIRTH) begin
+        for (int t = 0; t < BIRTH_TAGS; t++) begin
+          if (!tag_busy[t] && tag < 0) tag = t;
         end
-        if (next.kind == JOB_TRACK || tag >= 0) begin
-          if (tag >= 0) begin
-            next.tag      = JOB_TAG_W'(tag);
-            tag_busy[tag] = 1'b1;
-          end
-          void'(job_queue.pop_front());
-          job       <= next;
-          job_valid <= 1'b1;
+      end
+      if (next.kind == JOB_TRACK || tag >= 0) begin
+        if (tag >= 0) begin
+          next.tag      = JOB_TAG_W'(tag);
+          tag_busy[tag] = 1'b1;
         end
+        void'(job_queue.pop_front());
+        job       <= next;
+        job_valid <= 1'b1;
       end
     end
   end
 
   // Check every result against the model
   always @(posedge clk) begin
-    claim_ready <= 1'(pct_hit(sc.out_ready_pct));
-    birth_ready <= 1'(pct_hit(sc.out_ready_pct));
+    claim_ready <= 1'(pct_hit(scene.out_ready_pct));
+    birth_ready <= 1'(pct_hit(scene.out_ready_pct));
     if (rst_n && claim_valid && claim_ready) begin
       claims_seen++;
       last_result_cycle = cycle;
@@ -702,8 +741,15 @@ module apv_search_tb #(
             || (want.has_cand && (claim.particle != want.particle || claim.key != want.key))) begin
           fail($sformatf(
                "track %0d rank %0d: got has_cand %0d particle %0d key %0d, want %0d %0d %0d",
-               claim.track, claim.rank, claim.has_cand, claim.particle, claim.key,
-               want.has_cand, want.particle, want.key));
+               claim.track,
+               claim.rank,
+               claim.has_cand,
+               claim.particle,
+               claim.key,
+               want.has_cand,
+               want.particle,
+               want.key
+               ));
         end
       end
     end
@@ -719,11 +765,46 @@ module apv_search_tb #(
         tag_busy[birth.tag] = 1'b0;
         if (want.found) births_found++;
         if (birth.found != want.found || (want.found && birth != want)) begin
-          fail($sformatf("birth tag %0d: got found %0d orphan %0d (%0d, %0d), want %0d %0d (%0d, %0d)",
-                         birth.tag, birth.found, birth.orphan, birth.ox, birth.oy, want.found,
-                         want.orphan, want.ox, want.oy));
+          fail($sformatf(
+               "birth tag %0d: got found %0d orphan %0d (%0d, %0d), want %0d %0d (%0d, %0d)",
+               birth.tag,
+               birth.found,
+               birth.orphan,
+               birth.ox,
+               birth.oy,
+               want.found,
+               want.orphan,
+               want.ox,
+               want.oy
+               ));
         end
       end
+    end
+  end
+
+  // Results must hold still under back-pressure
+  logic   claim_held;
+  claim_t claim_last;
+  logic   birth_held;
+  birth_t birth_last;
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && claim_held && (!claim_valid || claim != claim_last)) begin
+      fail("claim changed or vanished while held back");
+    end
+    if (rst_n && !abort && birth_held && (!birth_valid || birth != birth_last)) begin
+      fail("birth changed or vanished while held back");
+    end
+    claim_held <= rst_n && claim_valid && !claim_ready;
+    claim_last <= claim;
+    birth_held <= rst_n && birth_valid && !birth_ready;
+    birth_last <= birth;
+  end
+
+  // A job in flight keeps the unit busy
+  always @(negedge clk) begin
+    if (rst_n && (claim_exp.size() + birth_exp.size()) > 0 && idle) begin
+      fail($sformatf("idle with %0d results outstanding", claim_exp.size() + birth_exp.size()));
     end
   end
 
@@ -733,15 +814,15 @@ module apv_search_tb #(
     longint limit;
     int     errors_before;
     int     dropped;
-    sc = setting;
-    void'($urandom(sc.seed));
+    scene = setting;
+    void'($urandom(scene.seed));
     errors_before = errors;
     $display("[%0d] scenario %s: %0dx%0d, %0d particles, %0d tracks, %0d births, max_cand %0d",
-             cycle, sc.name, sc.width, sc.height, sc.particles + sc.extras,
-             sc.tracks + sc.stray_tracks, sc.births, sc.max_cand);
+             cycle, scene.name, scene.width, scene.height, scene.particles + scene.extras,
+             scene.tracks + scene.stray_tracks, scene.births, scene.max_cand);
     build_scene();
     $display("[%0d] scenario %s: r1_sq %0d r2_sq %0d rb_sq %0d, frames of %0d/%0d/%0d particles",
-             cycle, sc.name, r1_sq, r2_sq, rb_sq, role_count[0], role_count[1], role_count[2]);
+             cycle, scene.name, r1_sq, r2_sq, rb_sq, role_count[0], role_count[1], role_count[2]);
     jobs_accepted     = 0;
     claims_seen       = 0;
     births_seen       = 0;
@@ -761,21 +842,21 @@ module apv_search_tb #(
 
     while (job_queue.size() > 0 || job_valid || claim_exp.size() > 0 || birth_exp.size() > 0) begin
       @(posedge clk);
-      if (sc.abort_at > 0 && cycle - start_cycle == sc.abort_at) begin
+      if (scene.abort_at > 0 && cycle - start_cycle == scene.abort_at) begin
         abort <= 1'b1;
         @(posedge clk);
-        abort     <= 1'b0;
+        abort <= 1'b0;
         hold_jobs = 1'b1;
         dropped   = claim_exp.size() + birth_exp.size();
         claim_exp.delete();
         birth_exp.delete();
         for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
-        $display("[%0d] scenario %s: abort dropped %0d jobs in flight", cycle, sc.name, dropped);
+        $display("[%0d] scenario %s: abort dropped %0d jobs in flight", cycle, scene.name, dropped);
         repeat (4) @(posedge clk);
         if (!idle) fail("not idle four cycles after abort");
         hold_jobs = 1'b0;
       end
-      if (sc.reset_at > 0 && cycle - start_cycle == sc.reset_at) begin
+      if (scene.reset_at > 0 && cycle - start_cycle == scene.reset_at) begin
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
         dropped = claim_exp.size() + birth_exp.size();
@@ -784,34 +865,40 @@ module apv_search_tb #(
         for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
         if (job_valid && job.kind == JOB_BIRTH) tag_busy[job.tag] = 1'b1;
         rst_n <= 1'b1;
-        $display("[%0d] scenario %s: reset dropped %0d jobs in flight", cycle, sc.name, dropped);
+        $display("[%0d] scenario %s: reset dropped %0d jobs in flight", cycle, scene.name, dropped);
         @(posedge clk);
         if (!idle) fail("not idle in the first cycle after reset");
       end
       if (cycle - start_cycle > limit) begin
-        fail($sformatf("time-out with %0d queued, %0d claims and %0d births outstanding",
-                       job_queue.size(), claim_exp.size(), birth_exp.size()));
+        fail($sformatf(
+             "time-out with %0d queued, %0d claims and %0d births outstanding",
+             job_queue.size(),
+             claim_exp.size(),
+             birth_exp.size()
+             ));
         break;
       end
       if ((cycle - start_cycle) % 20000 == 0) begin
-        $display("[%0d] scenario %s: %0d jobs accepted, %0d claims and %0d births checked",
-                 cycle, sc.name, jobs_accepted, claims_seen, births_seen);
+        $display("[%0d] scenario %s: %0d jobs accepted, %0d claims and %0d births checked", cycle,
+                 scene.name, jobs_accepted, claims_seen, births_seen);
       end
     end
 
     repeat (4) @(posedge clk);
     if (!idle) fail("not idle after the last result");
-    $display("[%0d] scenario %s: %0d claims (%0d with a candidate), %0d births (%0d found), %0d errors",
-             cycle, sc.name, claims_seen, claims_with_cand, births_seen, births_found,
-             errors - errors_before);
+    $display(
+        "[%0d] scenario %s: %0d claims (%0d with a candidate), %0d births (%0d found), %0d errors",
+        cycle, scene.name, claims_seen, claims_with_cand, births_seen, births_found,
+        errors - errors_before);
     $display("[%0d] scenario %s: reads head %0d rec %0d linked %0d, lane busy %0d/%0d cycles",
-             cycle, sc.name, read_kinds[PS_HEAD], read_kinds[PS_REC], read_kinds[PS_LINKED],
+             cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], read_kinds[PS_LINKED],
              busy_cycles[0], busy_cycles[1]);
-    if (sc.measure && first_job_cycle >= 0) begin
-      $display("[%0d] scenario %s: MEASURE %0d jobs in %0d cycles, %.2f cycles per job, %.2f reads per job",
-               cycle, sc.name, claims_seen + births_seen, last_result_cycle - first_job_cycle + 1,
-               real'(last_result_cycle - first_job_cycle + 1) / real'(claims_seen + births_seen),
-               real'(reads[0] + reads[1]) / real'(claims_seen + births_seen));
+    if (scene.measure && first_job_cycle >= 0) begin
+      $display(
+          "[%0d] scenario %s: MEASURE %0d jobs in %0d cycles, %.2f cycles per job, %.2f reads per job",
+          cycle, scene.name, claims_seen + births_seen, last_result_cycle - first_job_cycle + 1,
+          real'(last_result_cycle - first_job_cycle + 1) / real'(claims_seen + births_seen),
+          real'(reads[0] + reads[1]) / real'(claims_seen + births_seen));
     end
   endtask
 
@@ -847,34 +934,35 @@ module apv_search_tb #(
 
   initial begin
     scenario_t s;
-    errors      = 0;
-    cycle       = 0;
-    rst_n       = 1'b0;
-    abort       = 1'b0;
-    hold_jobs   = 1'b1;
-    job_valid   = 1'b0;
-    job         = '0;
-    ctx         = '0;
-    claim_ready = 1'b0;
-    birth_ready = 1'b0;
-    sc          = base_scenario("reset", 32'd1);
+    errors       = 0;
+    cycle        = 0;
+    reset_cycles = 0;
+    rst_n        = 1'b0;
+    abort        = 1'b0;
+    hold_jobs    = 1'b1;
+    job_valid    = 1'b0;
+    job          = '0;
+    ctx          = '0;
+    claim_ready  = 1'b0;
+    birth_ready  = 1'b0;
+    scene        = base_scenario("reset", 32'd1);
     for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
     // Dense small frame, r1 at 7.5 pixels, bin edges, twins and border tracks
-    s            = base_scenario("edges_r1_7p5", 32'h0ED6E5);
-    s.r1         = 7'h17;
-    s.edge_pct   = 35;
-    s.twin_pct   = 10;
-    s.particles  = 160;
+    s           = base_scenario("edges_r1_7p5", 32'h0ED6E5);
+    s.r1        = 7'h17;
+    s.edge_pct  = 35;
+    s.twin_pct  = 10;
+    s.particles = 160;
     run_scenario(s);
 
     // One candidate per track
-    s             = base_scenario("max_cand_1", 32'h0C1);
-    s.max_cand    = 1;
-    s.r1          = 7'h17;
+    s          = base_scenario("max_cand_1", 32'h0C1);
+    s.max_cand = 1;
+    s.r1       = 7'h17;
     run_scenario(s);
 
     // Frame not a whole number of bins, circles over every border
@@ -898,13 +986,13 @@ module apv_search_tb #(
     run_scenario(s);
 
     // Crowded births that need more than one pass over the orphans
-    s             = base_scenario("crowded_births", 32'h0B1A7);
-    s.particles   = 300;
-    s.linked_pct  = 70;
-    s.rb          = 7'h27;
-    s.r2          = 7'h07;
-    s.births      = 200;
-    s.tracks      = 40;
+    s            = base_scenario("crowded_births", 32'h0B1A7);
+    s.particles  = 300;
+    s.linked_pct = 70;
+    s.rb         = 7'h27;
+    s.r2         = 7'h07;
+    s.births     = 200;
+    s.tracks     = 40;
     run_scenario(s);
 
     // Full back-pressure mix and an abort in mid-flight

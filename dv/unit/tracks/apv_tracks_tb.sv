@@ -19,38 +19,38 @@ module apv_tracks_tb
   always #1 i_clk = ~i_clk;
 
   // DUT ports
-  slot_desc_t [SLOTS-1:0] desc;
-  logic                   close_valid;
-  logic [SLOT_W-1:0]      close_slot;
-  link_ctx_t              ctx;
-  logic                   search_abort;
-  logic                   search_idle;
-  logic                   job_valid;
-  logic                   job_ready;
-  job_t                   job;
-  logic                   birth_valid;
-  logic                   birth_ready;
-  birth_t                 birth;
-  logic                   clear_valid;
-  logic [COUNT_W-1:0]     clear_count;
-  logic                   clear_done;
-  logic                   claim_applied;
-  logic                   lookup_valid;
-  logic                   lookup_ready;
-  lookup_req_t            lookup;
-  logic                   lookup_rsp_valid;
-  lookup_rsp_t            lookup_rsp;
-  logic                   ps_req_valid;
-  logic                   ps_req_ready;
-  ps_req_t                ps_req;
-  logic                   ps_rsp_valid;
-  ps_rsp_t                ps_rsp;
-  logic                   rec_tvalid;
-  logic                   rec_tready;
-  logic [63:0]            rec_tdata;
-  logic                   rec_tlast;
-  stat_evt_t              stat;
-  logic [COUNT_W-1:0]     live_tracks;
+  slot_desc_t  [  SLOTS-1:0] desc;
+  logic                      close_valid;
+  logic        [ SLOT_W-1:0] close_slot;
+  link_ctx_t                 ctx;
+  logic                      search_abort;
+  logic                      search_idle;
+  logic                      job_valid;
+  logic                      job_ready;
+  job_t                      job;
+  logic                      birth_valid;
+  logic                      birth_ready;
+  birth_t                    birth;
+  logic                      clear_valid;
+  logic        [COUNT_W-1:0] clear_count;
+  logic                      clear_done;
+  logic                      claim_applied;
+  logic                      lookup_valid;
+  logic                      lookup_ready;
+  lookup_req_t               lookup;
+  logic                      lookup_rsp_valid;
+  lookup_rsp_t               lookup_rsp;
+  logic                      ps_req_valid;
+  logic                      ps_req_ready;
+  ps_req_t                   ps_req;
+  logic                      ps_rsp_valid;
+  ps_rsp_t                   ps_rsp;
+  logic                      rec_tvalid;
+  logic                      rec_tready;
+  logic        [       63:0] rec_tdata;
+  logic                      rec_tlast;
+  stat_evt_t                 stat;
+  logic        [COUNT_W-1:0] live_tracks;
 
   apv_tracks #(
       .MAX_WIDTH (W),
@@ -99,6 +99,8 @@ module apv_tracks_tb
   int          store_ready_pct;
   int          particles;
   int          close_period;
+  int          first_close;
+  int          reset_at;
   int unsigned rng_state;
   int          errors = 0;
   int          cycle = 0;
@@ -128,15 +130,15 @@ module apv_tracks_tb
   endfunction
 
   // Frames of the scene
-  int     fr_count     [NF];
-  int     fr_x         [NF][MAXP];
-  int     fr_y         [NF][MAXP];
-  int     fr_amp       [NF][MAXP];
-  bit     fr_sat       [NF][MAXP];
-  bit     fr_fb        [NF][MAXP];
-  int     fr_fifo_drops[NF];
-  int     fr_cap_drops [NF];
-  link_t  fr_link      [NF];
+  int    fr_count     [NF];
+  int    fr_x         [NF] [MAXP];
+  int    fr_y         [NF] [MAXP];
+  int    fr_amp       [NF] [MAXP];
+  bit    fr_sat       [NF] [MAXP];
+  bit    fr_fb        [NF] [MAXP];
+  int    fr_fifo_drops[NF];
+  int    fr_cap_drops [NF];
+  link_t fr_link      [NF];
 
   // Squared radius from a float field, from the Radii rule
   function automatic longint radius_sq(fp_t radius);
@@ -237,7 +239,7 @@ module apv_tracks_tb
                              input longint vx, input longint vy, input link_t link,
                              output int count, output int part[4], output longint key[4]);
     longint q1x, q1y, r1sq, r2sq, d, best, q2x, q2y;
-    int     cand[4];
+    int     cand  [4];
     longint cand_d[4];
     int     n;
     r1sq = radius_sq(link.r1);
@@ -254,13 +256,13 @@ module apv_tracks_tb
         pos = n;
         while (pos > 0 && (cand_d[pos-1] > d || (cand_d[pos-1] == d && cand[pos-1] > i))) begin
           if (pos < int'(link.max_cand)) begin
-            cand[pos] = cand[pos-1];
+            cand[pos]   = cand[pos-1];
             cand_d[pos] = cand_d[pos-1];
           end
           pos--;
         end
         if (pos < int'(link.max_cand)) begin
-          cand[pos] = i;
+          cand[pos]   = i;
           cand_d[pos] = d;
           if (n < int'(link.max_cand)) n++;
         end
@@ -269,8 +271,8 @@ module apv_tracks_tb
 
     // Key each candidate by its frame-(k+2) miss
     for (int c = 0; c < n; c++) begin
-      q2x = 3 * fr_x[fk1][cand[c]] - 2 * px - vx;
-      q2y = 3 * fr_y[fk1][cand[c]] - 2 * py - vy;
+      q2x  = 3 * fr_x[fk1][cand[c]] - 2 * px - vx;
+      q2y  = 3 * fr_y[fk1][cand[c]] - 2 * py - vy;
       best = -1;
       for (int j = 0; j < fr_count[fk2]; j++) begin
         d = dist2(fr_x[fk2][j], fr_y[fk2][j], q2x, q2y);
@@ -300,17 +302,17 @@ module apv_tracks_tb
 
   // Linked bits as the store holds them and as the model tracks them
   bit ps_linked[SLOTS][MAXP];
-  bit m_linked [NF][MAXP];
+  bit m_linked[NF][MAXP];
 
   // Nearest frame-k orphan whose continuation finds a frame-(k+2) particle
   function automatic int nearest_orphan(input int fk, input int fk2, input longint cx,
                                         input longint cy, input link_t link, input bit from_store);
     longint rbsq, r2sq, d, best_d, ex, ey;
-    int     best;
-    bit     orphan, hit;
-    rbsq = radius_sq(link.rb);
-    r2sq = radius_sq(link.r2);
-    best = -1;
+    int best;
+    bit orphan, hit;
+    rbsq   = radius_sq(link.rb);
+    r2sq   = radius_sq(link.r2);
+    best   = -1;
     best_d = 0;
     for (int o = 0; o < fr_count[fk]; o++) begin
       orphan = from_store ? !ps_linked[fk%SLOTS][o] : !m_linked[fk][o];
@@ -345,14 +347,18 @@ module apv_tracks_tb
   endfunction
 
   // Model of the track table
-  bit          m_valid[MT];
-  longint      m_px[MT], m_py[MT], m_vx[MT], m_vy[MT];
-  int          m_gen[MT], m_age[MT], m_gap[MT];
-  int          m_free[$];
-  int          m_hwm = 0;
-  int          m_trk_prev = 0;
-  logic [127:0] expected[$];
-  int          exp_batches = 0;
+  bit m_valid[MT];
+  longint m_px[MT], m_py[MT], m_vx[MT], m_vy[MT];
+  int m_gen[MT], m_age[MT], m_gap[MT];
+  int           m_free    [$];
+  int           m_hwm = 0;
+  logic [127:0] expected  [$];
+  logic [127:0] actual    [$];
+
+  // Where a late linking stopped: nowhere, in the coast pass, or in the walk
+  localparam int CUT_NONE = 0;
+  localparam int CUT_SWEEP = 1;
+  localparam int CUT_WALK = 2;
 
   function automatic longint sat_vel(longint v);
     return (v > 1023) ? 1023 : ((v < -1023) ? -1023 : v);
@@ -362,21 +368,23 @@ module apv_tracks_tb
     return (v < 0) ? 0 : ((v > high) ? high : v);
   endfunction
 
-  // One linking of the model, appending its batch to the expected records
-  task automatic model_link(int k);
-    int     fk1, fk2, count;
-    link_t  link;
-    int     list_n[MT], list_p[MT][4];
-    longint list_k[MT][4];
-    bit     cl_valid[MAXP];
+  // One linking of the model, cut short as a late linking would be, into the expected batch
+  task automatic model_link(int k, int cut_kind, int cut_value, int eob_flags);
+    int fk1, fk2, count;
+    link_t link;
+    int list_n[MT], list_p[MT][4];
+    longint list_k   [  MT] [4];
+    bit     cl_valid [MAXP];
     int     cl_holder[MAXP];
-    longint cl_key[MAXP];
-    int     st_rank[MT];
-    bit     st_holds[MT], st_pend[MT], st_next[MT];
-    int     n_trk, n_new, n_end, unlinked;
-    fk1 = k + 1;
-    fk2 = k + 2;
-    link = fr_link[fk2];
+    longint cl_key   [MAXP];
+    int     st_rank  [  MT];
+    bit st_holds[MT], st_pend[MT], st_next[MT];
+    bit outcome [MT];
+    bit stopped;
+    int n_trk, n_new, n_end, unlinked, sweep_end;
+    fk1   = k + 1;
+    fk2   = k + 2;
+    link  = fr_link[fk2];
     n_trk = 0;
     n_new = 0;
     n_end = 0;
@@ -396,6 +404,7 @@ module apv_tracks_tb
       st_rank[t]  = 0;
       st_holds[t] = 0;
       st_pend[t]  = m_valid[t];
+      outcome[t]  = 0;
     end
     for (int i = 0; i < MAXP; i++) cl_valid[i] = 0;
 
@@ -431,16 +440,18 @@ module apv_tracks_tb
     end
 
     // Coast or end the tracks that hold nothing
-    for (int t = 0; t < MT; t++) begin
+    sweep_end = (cut_kind == CUT_SWEEP) ? cut_value : MT;
+    for (int t = 0; t < sweep_end; t++) begin
       if (m_valid[t] && !st_holds[t]) begin
+        outcome[t] = 1;
         if (m_gap[t] < int'(link.gap)) begin
           m_px[t]  = clamp(m_px[t] + m_vx[t], 32 * (W - 1));
           m_py[t]  = clamp(m_py[t] + m_vy[t], 32 * (H - 1));
           m_gap[t] = m_gap[t] + 1;
           m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
         end else begin
-          expected.push_back(make_record(3, 1, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0,
-                                         m_age[t]));
+          expected.push_back(make_record(
+                             3, 1, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
           n_end++;
           m_valid[t] = 0;
           m_free.push_back(t);
@@ -449,10 +460,12 @@ module apv_tracks_tb
     end
 
     // Walk frame k+1
+    stopped = (cut_kind == CUT_SWEEP);
     for (int by = 0; by < (H + 15) / 16; by++) begin
       for (int bx = 0; bx < (W + 15) / 16; bx++) begin
         for (int c = fr_count[fk1] - 1; c >= 0; c--) begin
-          if ((fr_x[fk1][c] >> 9) == bx && (fr_y[fk1][c] >> 9) == by) begin
+          if (cut_kind == CUT_WALK && n_trk >= cut_value) stopped = 1;
+          if (!stopped && (fr_x[fk1][c] >> 9) == bx && (fr_y[fk1][c] >> 9) == by) begin
             int flags_c;
             flags_c = 2 * fr_sat[fk1][c] + fr_fb[fk1][c];
             if (cl_valid[c]) begin
@@ -464,8 +477,11 @@ module apv_tracks_tb
               m_py[t] = fr_y[fk1][c];
               m_gap[t] = 0;
               m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
-              expected.push_back(make_record(1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c],
-                                             fr_y[fk1][c], fr_amp[fk1][c], m_age[t]));
+              outcome[t] = 1;
+              expected.push_back(
+                  make_record(
+                  1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c], fr_y[fk1][c], fr_amp[fk1][c], m_age[t]
+                  ));
               n_trk++;
               m_linked[fk1][c] = 1;
             end else begin
@@ -491,10 +507,21 @@ module apv_tracks_tb
                   m_vy[t] = sat_vel(fr_y[fk1][c] - fr_y[k][o]);
                   m_age[t] = 1;
                   m_gap[t] = 0;
-                  expected.push_back(make_record(2, 2 * fr_sat[k][o] + fr_fb[k][o], k, m_gen[t], t,
-                                                 fr_x[k][o], fr_y[k][o], fr_amp[k][o], 0));
-                  expected.push_back(make_record(1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c],
-                                                 fr_y[fk1][c], fr_amp[fk1][c], 1));
+                  outcome[t] = 1;
+                  expected.push_back(make_record(
+                                     2,
+                                     2 * fr_sat[k][o] + fr_fb[k][o],
+                                     k,
+                                     m_gen[t],
+                                     t,
+                                     fr_x[k][o],
+                                     fr_y[k][o],
+                                     fr_amp[k][o],
+                                     0
+                                     ));
+                  expected.push_back(
+                      make_record(
+                      1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c], fr_y[fk1][c], fr_amp[fk1][c], 1));
                   n_new++;
                   n_trk++;
                   m_linked[k][o]   = 1;
@@ -507,36 +534,155 @@ module apv_tracks_tb
       end
     end
 
+    // End late every track still waiting for its outcome
+    if (cut_kind != CUT_NONE) begin
+      for (int t = 0; t < MT; t++) begin
+        if (m_valid[t] && !outcome[t]) begin
+          expected.push_back(make_record(
+                             3, 2, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
+          n_end++;
+          m_valid[t] = 0;
+          m_free.push_back(t);
+        end
+      end
+    end
+
     // Close the batch
     unlinked = 0;
     for (int o = 0; o < fr_count[k]; o++) begin
       if (!m_linked[k][o]) unlinked++;
     end
     expected.push_back({
-      4'd4, 4'd0, 24'(fk1), 16'(sat16(fr_fifo_drops[fk1] + fr_cap_drops[fk1])), 16'(unlinked),
-      16'(n_trk), 16'(n_new), 16'(n_end), 16'(fr_count[fk1])
-    });
-    m_trk_prev = n_trk;
-    exp_batches++;
+                       4'd4,
+                       4'(eob_flags),
+                       24'(fk1),
+                       16'(sat16(fr_fifo_drops[fk1] + fr_cap_drops[fk1])),
+                       16'(unlinked),
+                       16'(n_trk),
+                       16'(n_new),
+                       16'(n_end),
+                       16'(fr_count[fk1])
+                       });
+  endtask
+
+  // Save and restore the model around a linking that may have been cut short
+  bit save_valid[MT];
+  longint save_px[MT], save_py[MT], save_vx[MT], save_vy[MT];
+  int save_gen[MT], save_age[MT], save_gap[MT];
+  int save_free[$];
+  int save_hwm;
+  bit save_linked_k[MAXP], save_linked_k1[MAXP];
+
+  task automatic model_save(int k);
+    for (int t = 0; t < MT; t++) begin
+      save_valid[t] = m_valid[t];
+      save_px[t] = m_px[t];
+      save_py[t] = m_py[t];
+      save_vx[t] = m_vx[t];
+      save_vy[t] = m_vy[t];
+      save_gen[t] = m_gen[t];
+      save_age[t] = m_age[t];
+      save_gap[t] = m_gap[t];
+    end
+    save_free = m_free;
+    save_hwm  = m_hwm;
+    for (int i = 0; i < MAXP; i++) begin
+      save_linked_k[i]  = m_linked[k][i];
+      save_linked_k1[i] = m_linked[k+1][i];
+    end
+  endtask
+
+  task automatic model_restore(int k);
+    for (int t = 0; t < MT; t++) begin
+      m_valid[t] = save_valid[t];
+      m_px[t] = save_px[t];
+      m_py[t] = save_py[t];
+      m_vx[t] = save_vx[t];
+      m_vy[t] = save_vy[t];
+      m_gen[t] = save_gen[t];
+      m_age[t] = save_age[t];
+      m_gap[t] = save_gap[t];
+    end
+    m_free = save_free;
+    m_hwm  = save_hwm;
+    for (int i = 0; i < MAXP; i++) begin
+      m_linked[k][i]   = save_linked_k[i];
+      m_linked[k+1][i] = save_linked_k1[i];
+    end
+    expected.delete();
+  endtask
+
+  function automatic bit batch_matches();
+    if (expected.size() != actual.size()) return 0;
+    foreach (actual[i]) begin
+      if (expected[i] !== actual[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Check a received batch against the model, finding where a late linking stopped
+  int late_cut_sweep = 0;
+  int late_cut_walk = 0;
+
+  task automatic check_batch(int k, int flags);
+    int n_trk_actual;
+    bit found;
+    model_save(k);
+    model_restore(k);
+    model_link(k, CUT_NONE, 0, flags);
+    found = batch_matches();
+    if (!found && flags[0]) begin
+      n_trk_actual = 0;
+      foreach (actual[i]) begin
+        if (actual[i][127:124] == 4'd1) n_trk_actual++;
+      end
+      if (n_trk_actual > 0) begin
+        model_restore(k);
+        model_link(k, CUT_WALK, n_trk_actual, flags);
+        found = batch_matches();
+        if (found) late_cut_walk++;
+      end else begin
+        for (int c = 0; c <= MT && !found; c++) begin
+          model_restore(k);
+          model_link(k, CUT_SWEEP, c, flags);
+          found = batch_matches();
+        end
+        if (found) late_cut_sweep++;
+      end
+    end
+    if (!found) begin
+      model_restore(k);
+      model_link(k, CUT_NONE, 0, flags);
+      fail($sformatf(
+           "batch %0d differs from the model, %0d records against %0d",
+           k,
+           actual.size(),
+           expected.size()
+           ));
+      for (int i = 0; i < actual.size() || i < expected.size(); i++) begin
+        $display("  %3d  got %h  want %h", i, (i < actual.size()) ? actual[i] : 'x,
+                 (i < expected.size()) ? expected[i] : 'x);
+      end
+    end
   endtask
 
   // Store stand-in: descriptors, closes and the access port
-  int   slot_frame[SLOTS];
-  int   closed_frames = 0;
-  int   close_timer = 0;
-  bit   eob_seen[NF];
-  int   flight_op;
-  int   flight_slot;
-  int   flight_addr;
+  int slot_frame[SLOTS];
+  int closed_frames = 0;
+  int close_timer = 0;
+  bit eob_seen[NF];
+  int flight_op;
+  int flight_slot;
+  int flight_addr;
 
   function automatic ps_rsp_t store_read(int op, int slot, int addr);
     ps_rsp_t rsp;
     int f, bx, by, best, nxt;
-    rsp = ps_rsp_t'({$bits(ps_rsp_t){1'b1}});
-    f = slot_frame[slot];
+    rsp = ps_rsp_t'({$bits(ps_rsp_t) {1'b1}});
+    f   = slot_frame[slot];
     if (op == PS_HEAD) begin
-      bx = addr & 127;
-      by = addr >> 7;
+      bx   = addr & 127;
+      by   = addr >> 7;
       best = -1;
       if (bx < (W + 15) / 16 && by < (H + 15) / 16) begin
         for (int i = 0; i < fr_count[f]; i++) begin
@@ -569,7 +715,7 @@ module apv_tracks_tb
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      close_valid <= 1'b0;
+      close_valid  <= 1'b0;
       ps_req_ready <= 1'b0;
       ps_rsp_valid <= 1'b0;
       flight_op = -1;
@@ -577,11 +723,15 @@ module apv_tracks_tb
         desc[s] <= '0;
         slot_frame[s] = 0;
       end
-      desc[0].state <= SLOT_FILLING;
-      desc[0].width <= DIM_W'(W);
+      desc[0].state  <= SLOT_FILLING;
+      desc[0].width  <= DIM_W'(W);
       desc[0].height <= DIM_W'(H);
-      desc[0].link <= fr_link[0];
-      close_timer = 20;
+      desc[0].link   <= fr_link[0];
+      close_timer   = first_close;
+      closed_frames = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int i = 0; i < MAXP; i++) ps_linked[s][i] = 1'b0;
+      end
     end else begin
       cycle++;
 
@@ -599,7 +749,7 @@ module apv_tracks_tb
           if (int'(ps_req.addr) >= fr_count[f]) fail("linked bit set beyond the count");
           else ps_linked[ps_req.slot][ps_req.addr] = 1'b1;
         end else begin
-          flight_op = int'(ps_req.op);
+          flight_op   = int'(ps_req.op);
           flight_slot = int'(ps_req.slot);
           flight_addr = int'(ps_req.addr);
         end
@@ -607,7 +757,7 @@ module apv_tracks_tb
       ps_req_ready <= chance(store_ready_pct);
 
       // Close frames, in normal mode only once the linking three back has ended
-      close_valid <= 1'b0;
+      close_valid  <= 1'b0;
       if (close_timer > 0) close_timer--;
       if (closed_frames < NF && close_timer == 0 &&
           (deadline_mode || closed_frames < 3 || eob_seen[closed_frames-3])) begin
@@ -627,12 +777,12 @@ module apv_tracks_tb
         if (f + 1 < NF) begin
           int s1;
           s1 = (f + 1) % SLOTS;
-          desc[s1].state <= SLOT_FILLING;
-          desc[s1].frame <= FRAME_W'(f + 1);
-          desc[s1].width <= DIM_W'(W);
+          desc[s1].state  <= SLOT_FILLING;
+          desc[s1].frame  <= FRAME_W'(f + 1);
+          desc[s1].width  <= DIM_W'(W);
           desc[s1].height <= DIM_W'(H);
-          desc[s1].count <= '0;
-          desc[s1].link <= fr_link[f+1];
+          desc[s1].count  <= '0;
+          desc[s1].link   <= fr_link[f+1];
           slot_frame[s1] = f + 1;
           for (int i = 0; i < MAXP; i++) ps_linked[s1][i] = 1'b0;
         end
@@ -641,14 +791,14 @@ module apv_tracks_tb
   end
 
   // Assign stand-in: claim table, round state and look-ups
-  bit           as_valid[MAXP];
-  int           as_holder[MAXP];
-  longint       as_key[MAXP];
-  int           as_rank[MT];
-  bit           as_holds[MT], as_pend2[MT], as_pend3[MT];
-  int           clear_timer = 0;
-  bit           lk_valid;
-  lookup_req_t  lk_req;
+  bit     as_valid [MAXP];
+  int     as_holder[MAXP];
+  longint as_key   [MAXP];
+  int     as_rank  [  MT];
+  bit as_holds[MT], as_pend2[MT], as_pend3[MT];
+  int          clear_timer = 0;
+  bit          lk_valid;
+  lookup_req_t lk_req;
 
   task automatic apply_claim(claim_t c);
     int t, p, r;
@@ -688,6 +838,7 @@ module apv_tracks_tb
       lookup_ready <= 1'b0;
       lookup_rsp_valid <= 1'b0;
       lk_valid = 0;
+      clear_timer = 0;
     end else begin
       if (clear_valid) begin
         clear_timer = int'(clear_count) / 4 + 2;
@@ -705,12 +856,12 @@ module apv_tracks_tb
       if (lk_valid) begin
         lookup_rsp_t rsp;
         int i;
-        rsp = lookup_rsp_t'({$bits(lookup_rsp_t){1'b1}});
-        i = int'(lk_req.index);
+        rsp = lookup_rsp_t'({$bits(lookup_rsp_t) {1'b1}});
+        i   = int'(lk_req.index);
         if (lk_req.kind == LOOKUP_STATE) begin
           if (i >= MT) fail("state look-up beyond the track table");
           else begin
-            rsp.state.rank = RANK_W'(as_rank[i]);
+            rsp.state.rank  = RANK_W'(as_rank[i]);
             rsp.state.holds = as_holds[i];
             rsp.state.pend2 = as_pend2[i];
             rsp.state.pend3 = as_pend3[i];
@@ -726,7 +877,7 @@ module apv_tracks_tb
         lookup_rsp <= rsp;
       end
       lk_valid = lookup_valid && lookup_ready;
-      lk_req = lookup;
+      lk_req   = lookup;
       lookup_ready <= chance(80);
     end
   end
@@ -737,8 +888,8 @@ module apv_tracks_tb
     int   due;
   } pending_t;
 
-  pending_t pending[$];
-  birth_t   births[$];
+  pending_t pending        [$];
+  birth_t   births         [$];
   int       claims_out = 0;
 
   always @(posedge i_clk) begin
@@ -747,6 +898,8 @@ module apv_tracks_tb
       birth_valid <= 1'b0;
       claim_applied <= 1'b0;
       search_idle <= 1'b1;
+      pending.delete();
+      births.delete();
     end else begin
       claim_applied <= 1'b0;
       if (search_abort) begin
@@ -772,8 +925,8 @@ module apv_tracks_tb
               int n, p[4];
               longint kk[4];
               ranked_list(slot_frame[ctx.slot_k1], slot_frame[ctx.slot_k2], longint'(j.px),
-                          longint'(j.py), longint'(j.vx), longint'(j.vy),
-                          desc[ctx.slot_k2].link, n, p, kk);
+                          longint'(j.py), longint'(j.vx), longint'(j.vy), desc[ctx.slot_k2].link, n,
+                          p, kk);
               c = '0;
               c.track = j.track;
               c.round = j.round;
@@ -789,8 +942,14 @@ module apv_tracks_tb
               birth_t b;
               int o, fk;
               fk = slot_frame[ctx.slot_k];
-              o = nearest_orphan(fk, slot_frame[ctx.slot_k2], longint'(j.px), longint'(j.py),
-                                 desc[ctx.slot_k2].link, 1);
+              o = nearest_orphan(
+                fk,
+                slot_frame[ctx.slot_k2],
+                longint'(j.px),
+                longint'(j.py),
+                desc[ctx.slot_k2].link,
+                1
+              );
               b = '0;
               b.tag = j.tag;
               b.found = o >= 0;
@@ -817,7 +976,7 @@ module apv_tracks_tb
           birth <= births[0];
         end
       end
-      job_ready <= chance(85) && pending.size() < 8;
+      job_ready   <= chance(85) && pending.size() < 8;
       search_idle <= pending.size() == 0 && births.size() == 0 && !(job_valid && job_ready);
     end
   end
@@ -826,19 +985,20 @@ module apv_tracks_tb
   logic [63:0] first_beat;
   bit          have_first = 0;
   int          got_batches = 0;
-  int          n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0;
-  int          batch_trk = 0, batch_new = 0, batch_end = 0;
-  int          batch_phase = 0;
-  int          frame_trk[NF + 2];
-  int          frame_new[NF + 2];
-  int          frame_drops[NF + 2];
-  bit [MT-1:0] live_ids_valid;
-  int          live_ids[MT];
-  bit          prev_valid = 0;
-  logic [64:0] prev_beat;
-  int          stat_born = 0, stat_ended = 0, stat_late = 0, stat_unlinked = 0, stat_drop_late = 0;
-  int          stat_table = 0, stat_batches = 0, rejobs = 0;
-  int          cycles_claim = 0, cycles_sweep = 0, cycles_walk = 0;
+  int n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0;
+  int batch_trk = 0, batch_new = 0, batch_end = 0;
+  int            batch_phase = 0;
+  int            frame_trk       [NF + 2];
+  int            frame_new       [NF + 2];
+  int            frame_drops     [NF + 2];
+  bit   [MT-1:0] live_ids_valid;
+  int            live_ids        [    MT];
+  bit            prev_valid = 0;
+  logic [  64:0] prev_beat;
+  int stat_born = 0, stat_ended = 0, stat_late = 0, stat_unlinked = 0, stat_drop_late = 0;
+  int stat_table = 0, stat_batches = 0, rejobs = 0;
+  int cycles_claim = 0, cycles_sweep = 0, cycles_walk = 0;
+  int late_link_drops = 0;
 
   // Check the ID bookkeeping of one record
   task automatic check_ids(int kind, int reason, int id);
@@ -894,16 +1054,7 @@ module apv_tracks_tb
     endcase
     if (kind != 4) check_ids(kind, flags, id);
 
-    // Compare with the model in normal mode
-    if (!deadline_mode) begin
-      if (expected.size() == 0) begin
-        fail($sformatf("unexpected record %h", record));
-      end else begin
-        logic [127:0] want;
-        want = expected.pop_front();
-        if (want !== record) fail($sformatf("record %h, expected %h", record, want));
-      end
-    end
+    actual.push_back(record);
 
     // Check the batch counts at EOB
     if (kind == 4) begin
@@ -915,25 +1066,44 @@ module apv_tracks_tb
       link_drops = int'(record[79:64]);
       fk = frame - 1;
       if (trk != batch_trk || nw != batch_new || en != batch_end) begin
-        fail($sformatf("EOB counts %0d %0d %0d, batch had %0d %0d %0d", trk, nw, en, batch_trk,
-                       batch_new, batch_end));
+        fail($sformatf(
+             "EOB counts %0d %0d %0d, batch had %0d %0d %0d",
+             trk,
+             nw,
+             en,
+             batch_trk,
+             batch_new,
+             batch_end
+             ));
       end
       if (frame >= NF || stored != fr_count[frame]) fail("EOB particle count");
       if (fk >= 0 && fk < NF) begin
         frame_drops[fk] += link_drops;
+        if (flags[0]) late_link_drops += link_drops;
         if (frame_trk[fk] + frame_new[fk] + frame_drops[fk] != fr_count[fk]) begin
-          fail($sformatf("frame %0d: %0d TRK + %0d NEW + %0d drops != %0d stored", fk,
-                         frame_trk[fk], frame_new[fk], frame_drops[fk], fr_count[fk]));
+          fail($sformatf(
+               "frame %0d: %0d TRK + %0d NEW + %0d drops != %0d stored",
+               fk,
+               frame_trk[fk],
+               frame_new[fk],
+               frame_drops[fk],
+               fr_count[fk]
+               ));
         end
       end
       if (flags[0]) n_eob_late++;
+      if (fk != got_batches)
+        fail($sformatf("batch %0d arrived where batch %0d was due", fk, got_batches));
+      if (deadline_mode == 0 && flags != 0) fail("late batch in normal mode");
+      check_batch(fk, flags);
+      actual.delete();
       if (fk >= 0 && fk < NF) eob_seen[fk] = 1;
       $display("batch %0d: TRK %0d NEW %0d END %0d link drops %0d flags %0d", fk, trk, nw, en,
                link_drops, flags);
       got_batches++;
-      batch_trk = 0;
-      batch_new = 0;
-      batch_end = 0;
+      batch_trk   = 0;
+      batch_new   = 0;
+      batch_end   = 0;
       batch_phase = 0;
     end
   endtask
@@ -942,12 +1112,14 @@ module apv_tracks_tb
     if (!i_rst_n) begin
       rec_tready <= 1'b0;
       prev_valid = 0;
+      have_first = 0;
     end else begin
       // Beats must hold under back-pressure
       if (prev_valid && !rec_tvalid) fail("record valid dropped before it was taken");
-      if (prev_valid && {rec_tlast, rec_tdata} !== prev_beat) fail("record beat changed while held");
+      if (prev_valid && {rec_tlast, rec_tdata} !== prev_beat)
+        fail("record beat changed while held");
       prev_valid = rec_tvalid && !rec_tready;
-      prev_beat = {rec_tlast, rec_tdata};
+      prev_beat  = {rec_tlast, rec_tdata};
       if (rec_tvalid && rec_tready) begin
         if (!have_first) begin
           if (rec_tlast) fail("tlast on the first beat of a record");
@@ -973,11 +1145,36 @@ module apv_tracks_tb
       case (dut.phase)
         apv_tracks_pkg::PHASE_CLAIM: cycles_claim++;
         apv_tracks_pkg::PHASE_SWEEP: cycles_sweep++;
-        apv_tracks_pkg::PHASE_WALK:  cycles_walk++;
+        apv_tracks_pkg::PHASE_WALK: cycles_walk++;
         default: ;
       endcase
     end
   end
+
+  // Start the model and the checks afresh
+  task automatic prepare_pass();
+    for (int f = 0; f < NF; f++) begin
+      for (int i = 0; i < MAXP; i++) m_linked[f][i] = 0;
+      frame_trk[f] = 0;
+      frame_new[f] = 0;
+      frame_drops[f] = 0;
+      eob_seen[f] = 0;
+    end
+    for (int t = 0; t < MT; t++) begin
+      m_valid[t] = 0;
+      m_gen[t]   = 0;
+    end
+    m_free.delete();
+    m_hwm = 0;
+    expected.delete();
+    actual.delete();
+    live_ids_valid = '0;
+    got_batches = 0;
+    {n_trk, n_new, n_end, n_late, n_eob_late} = '0;
+    {batch_trk, batch_new, batch_end, batch_phase} = '0;
+    {stat_born, stat_ended, stat_late, stat_unlinked, stat_drop_late, stat_table, stat_batches} = '0;
+    late_link_drops = 0;
+  endtask
 
   initial begin
     int drops_total;
@@ -989,55 +1186,61 @@ module apv_tracks_tb
     if ($value$plusargs("host=%d", host_ready_pct)) store_ready_pct = host_ready_pct;
     if (!$value$plusargs("particles=%d", particles)) particles = rand_range(20, MAXP - 6);
     close_period = rand_range(40, 600);
+    first_close  = rand_range(0, 30);
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     $display("apv_tracks_tb seed %0d, deadline mode %0d, %0d particles, host ready %0d%%", seed,
              deadline_mode, particles, host_ready_pct);
-
-    // Build the scene and its expected records
     make_scene();
-    for (int f = 0; f < NF; f++) begin
-      for (int i = 0; i < MAXP; i++) m_linked[f][i] = 0;
-      frame_trk[f] = 0;
-      frame_new[f] = 0;
-      frame_drops[f] = 0;
-      eob_seen[f] = 0;
-    end
-    for (int t = 0; t < MT; t++) begin
-      m_valid[t] = 0;
-      m_gen[t] = 0;
-    end
-    live_ids_valid = '0;
-    if (!deadline_mode) begin
-      for (int k = 0; k + 2 < NF; k++) model_link(k);
-      $display("model: %0d batches, %0d records expected", exp_batches, expected.size());
+
+    // Run part of the scene and reset in mid-traffic
+    if (reset_at > 0) begin
+      prepare_pass();
+      repeat (5) @(posedge i_clk);
+      i_rst_n <= 1'b1;
+      while (cycle < reset_at) @(posedge i_clk);
+      $display("reset in mid-traffic at cycle %0d after %0d batches, phase %0d", cycle,
+               got_batches, dut.phase);
+      i_rst_n <= 1'b0;
+      repeat (2) @(posedge i_clk);
     end
 
-    // Hold reset while the stand-ins empty their slots
+    // Run the whole scene from reset
+    prepare_pass();
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
-
-    // Run until every linking has sent its EOB
     while (got_batches < NF - 2 && cycle < CYCLE_LIMIT) @(posedge i_clk);
     repeat (3000) @(posedge i_clk);
-    if (got_batches < NF - 2) fail($sformatf("only %0d of %0d batches arrived", got_batches, NF - 2));
-    if (!deadline_mode && expected.size() != 0) fail($sformatf("%0d records missing", expected.size()));
+    if (got_batches < NF - 2)
+      fail($sformatf("only %0d of %0d batches arrived", got_batches, NF - 2));
+    if (actual.size() != 0) fail($sformatf("%0d records after the last EOB", actual.size()));
 
     // Compare the event pulses with the records
     drops_total = 0;
     for (int f = 0; f < NF; f++) drops_total += frame_drops[f];
     if (stat_born != n_new) fail($sformatf("born pulses %0d, NEW records %0d", stat_born, n_new));
-    if (stat_ended != n_end) fail($sformatf("ended pulses %0d, END records %0d", stat_ended, n_end));
-    if (stat_late != n_late) fail($sformatf("late pulses %0d, late END records %0d", stat_late, n_late));
-    if (stat_unlinked + stat_drop_late != drops_total) begin
-      fail($sformatf("drop pulses %0d + %0d, EOB link drops %0d", stat_unlinked, stat_drop_late,
-                     drops_total));
+    if (stat_ended != n_end)
+      fail($sformatf("ended pulses %0d, END records %0d", stat_ended, n_end));
+    if (stat_late != n_late)
+      fail($sformatf("late pulses %0d, late END records %0d", stat_late, n_late));
+    if (stat_unlinked != drops_total - late_link_drops || stat_drop_late != late_link_drops) begin
+      fail($sformatf(
+           "drop pulses %0d unlinked and %0d late, EOB link drops %0d of which %0d late",
+           stat_unlinked,
+           stat_drop_late,
+           drops_total,
+           late_link_drops
+           ));
     end
     if (stat_batches != got_batches) fail("batch done pulses differ from EOB records");
     if (int'(live_tracks) != $countones(live_ids_valid)) begin
-      fail($sformatf("live tracks %0d, records leave %0d live", live_tracks,
-                     $countones(live_ids_valid)));
+      fail($sformatf(
+           "live tracks %0d, records leave %0d live", live_tracks, $countones(live_ids_valid)));
     end
-    $display("summary: %0d batches, TRK %0d NEW %0d END %0d (late %0d), late batches %0d, refused births %0d, repeated queries %0d, cycles %0d",
-             got_batches, n_trk, n_new, n_end, n_late, n_eob_late, stat_table, rejobs, cycle);
+    $display(
+        "summary: %0d batches, TRK %0d NEW %0d END %0d (late %0d), late batches %0d, refused births %0d, repeated queries %0d, cycles %0d",
+        got_batches, n_trk, n_new, n_end, n_late, n_eob_late, stat_table, rejobs, cycle);
+    $display("late batches matched: %0d cut in the claim or coast pass, %0d cut in the walk",
+             late_cut_sweep, late_cut_walk);
     $display("phase cycles: claim rounds %0d, coast and late passes %0d, walk %0d", cycles_claim,
              cycles_sweep, cycles_walk);
     if (errors == 0) $display("PASS apv_tracks_tb seed %0d", seed);

@@ -20,7 +20,8 @@ TRACKS_UNIT_SIM_FLAGS := --binary --timing --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --build-jobs $(JOBS)
 TRACKS_UNIT_SEEDS := 1 2 3 4 5 6
-TRACKS_UNIT_DEADLINE_SEEDS := 11 12 13
+TRACKS_UNIT_DEADLINE_SEEDS := 11 12 13 1001 1096 1154
+TRACKS_UNIT_RESET_SEEDS := 21 22 23
 TRACKS_UNIT_LARGE := -GMAX_TRACKS=4096 -GMAXP=2100 -GNF=6 -GW=640 -GH=512 -GCYCLE_LIMIT=2000000
 
 .PHONY: unit-tracks unit-tracks-small unit-tracks-large
@@ -34,13 +35,15 @@ unit-tracks-small:
 	  -o Vapv_tracks_tb $(TRACKS_UNIT_RTL) $(TRACKS_UNIT_DIR)/apv_tracks_tb.sv \
 	  > $(TRACKS_UNIT_BUILD)/build.log 2>&1 || { tail -n 30 $(TRACKS_UNIT_BUILD)/build.log; exit 1; }
 	@status=0; \
-	for run in $(addprefix normal:,$(TRACKS_UNIT_SEEDS)) $(addprefix deadline:,$(TRACKS_UNIT_DEADLINE_SEEDS)); do \
-	  mode=$${run%%:*}; seed=$${run##*:}; late=0; [ $$mode = deadline ] && late=1; \
+	for run in $(addprefix normal:,$(TRACKS_UNIT_SEEDS)) $(addprefix deadline:,$(TRACKS_UNIT_DEADLINE_SEEDS)) \
+	    $(addprefix reset:,$(TRACKS_UNIT_RESET_SEEDS)); do \
+	  mode=$${run%%:*}; seed=$${run##*:}; late=0; reset=0; \
+	  [ $$mode = deadline ] && late=1; [ $$mode = reset ] && reset=$$((seed * 250)); \
 	  echo "unit-tracks: apv_tracks_tb $$mode seed $$seed"; \
-	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed +deadline=$$late \
+	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed +deadline=$$late +reset_at=$$reset \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log 2>&1; \
 	  rc=$$?; \
-	  grep -E "^(summary|phase|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
+	  grep -E "^(reset|summary|phase|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^PASS apv_tracks_tb" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log; then \
 	    echo "unit-tracks: $$mode seed $$seed FAILED"; status=1; \
 	  fi; \
