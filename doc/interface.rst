@@ -127,7 +127,7 @@ Batches leave in linking order. The batch whose EOB carries frame k+1 holds the 
 Registers
 ---------
 
-Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY.
+Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A read in the same cycle as a write to the same register returns the value before the write, and a counter read in the same cycle as its event returns the count before the event.
 
 =======  ================  ======  ===============================================
 Offset   Name              Access  Contents
@@ -196,7 +196,7 @@ Writes to ``CTRL``, ``GEOM``, ``DETECT`` and ``LINK`` land in shadow registers, 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any drop count, late by a late END record, and input error by any malformed input case.
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, and input error by any malformed input case.
 
 Reset
 -----
