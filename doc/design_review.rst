@@ -39,7 +39,7 @@ Findings
      - The LINK values that a linking used depended on when frame k+2 closed relative to the next start of frame.
      - medium
      - Each slot keeps the LINK copy of its own start of frame, and linking k uses frame k+2's copy.
-     - ``link_write_mid_frame``
+     - ``midframe_register_writes``
    * - 6
      - Nearest-neighbour births were wrong when particles move further than their spacing (93.8% correct links at 8 pixels a frame).
      - high
@@ -59,7 +59,7 @@ Findings
      - Censoring locked both halves at the dark level next to a bright wall, so a glare band produced about 9,000 false peaks a frame.
      - high
      - A half that censors more than 8 cells in a row accepts the next REF cells uncensored.
-     - ``wall_and_glare``
+     - ``glare_and_wall``
    * - 10
      - Frame close was raised at the last record write, before the last bin heads, so linking read a stale head in the last bin row.
      - medium
@@ -89,7 +89,7 @@ Findings
      - The last row of a frame was detected with the next frame's DETECT values when frames follow without blanking.
      - medium
      - Ingest keeps the committed set of each frame, selected by the frame bit that travels with the cells, until its last row has been evaluated.
-     - ``detect_write_last_row``
+     - ``last_row_detect_commit``
    * - R4
      - A NEW record carries frame k but leaves in the batch of frame k+1, three frames behind the sensor.
      - medium

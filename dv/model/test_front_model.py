@@ -197,6 +197,16 @@ def test_prime_block():
     assert sums[15] == 15 * 10 + 21
 
 
+def test_row_start_particle():
+    # Keep a particle near the row start as visible as one in mid row
+    raw = np.full((5, 640), 100, dtype=np.int64)
+    for column in (18, 600):
+        raw[1:4, column - 1 : column + 2] = [[150, 200, 150], [200, 350, 200], [150, 200, 150]]
+    x, y, _, _, _ = front.detect(raw, None, detect_cfg(black=0))
+    found = set(zip(x.tolist(), y.tolist()))
+    assert (18, 2) in found and (600, 2) in found
+
+
 def test_lag_of_four_beats():
     row = [10] * 64
     row[3] = 200
