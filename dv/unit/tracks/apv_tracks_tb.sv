@@ -156,7 +156,6 @@ module apv_tracks_tb
   // Generate moving particles with some clutter
   task automatic make_scene();
     int tx[MAXP], ty[MAXP], tvx[MAXP], tvy[MAXP], alive[MAXP];
-    int order[MAXP];
     int n, total;
     total = (particles > MAXP) ? MAXP : particles;
     for (int i = 0; i < total; i++) begin
@@ -203,10 +202,9 @@ module apv_tracks_tb
         if (fr_x[f][i] > 32 * (W - 1)) fr_x[f][i] = 32 * (W - 1);
         if (fr_y[f][i] < 0) fr_y[f][i] = 0;
         if (fr_y[f][i] > 32 * (H - 1)) fr_y[f][i] = 32 * (H - 1);
-        order[i] = i;
       end
       for (int i = n - 1; i > 0; i--) begin
-        int j, t, sx, sy;
+        int j, sx, sy;
         j = rand_range(0, i);
         sx = fr_x[f][i];
         sy = fr_y[f][i];
@@ -214,9 +212,6 @@ module apv_tracks_tb
         fr_y[f][i] = fr_y[f][j];
         fr_x[f][j] = sx;
         fr_y[f][j] = sy;
-        t = order[i];
-        order[i] = order[j];
-        order[j] = t;
       end
       for (int i = 0; i < n; i++) begin
         fr_amp[f][i] = rand_range(24, 1023);
@@ -1001,7 +996,7 @@ module apv_tracks_tb
   int late_link_drops = 0;
 
   // Check the ID bookkeeping of one record
-  task automatic check_ids(int kind, int reason, int id);
+  task automatic check_ids(int kind, int id);
     int slot;
     slot = id & 8191;
     if (slot >= MT) begin
@@ -1052,7 +1047,7 @@ module apv_tracks_tb
       4: ;
       default: fail($sformatf("unknown record type %0d", kind));
     endcase
-    if (kind != 4) check_ids(kind, flags, id);
+    if (kind != 4) check_ids(kind, id);
 
     actual.push_back(record);
 
