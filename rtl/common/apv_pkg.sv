@@ -245,6 +245,15 @@ package apv_pkg;
     logic [2:0]              max_cand;
   } link_ctx_t;
 
+  // Cycle counts of one finished linking
+  typedef struct packed {
+    logic [31:0]        cycles;
+    logic [31:0]        search;
+    logic [31:0]        coast;
+    logic [31:0]        update;
+    logic [COUNT_W-1:0] tracks;
+  } link_perf_t;
+
   // Search jobs and results
   typedef enum logic {
     JOB_TRACK = 1'b0,
