@@ -58,7 +58,13 @@ of a line
 No ``tlast`` on the last beat   The line is broken at that beat.
 of a line
 ``tuser`` inside a frame        The line is broken at that beat, and the beat starts a new frame.
+``tuser`` while the previous    The start of frame is ignored, with its frame, when the beats of the
+frame's last row is still       previous frame's last row still to be evaluated outnumber the beats
+being evaluated                 of one line of the new frame. This needs a narrower frame after
+                                too little blanking.
 ==============================  ====================================================================
+
+A line broken by ``tlast`` or by a missing ``tlast`` ends its frame, so the beats after it up to the next start of frame are beats outside a frame, and the first of them counts one more error.
 
 When line r of a frame is broken at beat b, the frame ends with rows 0 to r-1. Beats 0 to b-1 of line r serve as the row below row r-1 when row r-1 is evaluated, and the rest of that row reads as zero. The breaking beat and every later beat up to the next start of frame are not used, except that a breaking ``tuser`` beat starts the next frame. A frame that ends with no complete row is dropped, and it takes no frame number. Extra lines after the last line of a frame are beats outside a frame. The geometry of a broken frame is still the programmed one, so the particle store writes every bin row of it.
 
@@ -206,4 +212,4 @@ Reset clears every control register, counter, slot descriptor, queue pointer and
 Timing-dependent outcomes
 -------------------------
 
-Every record depends only on the pixels and register writes, except in three cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops) and a linking skipped after long host back-pressure. In each of these the accounting rule of the record order section still holds.
+Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds.
