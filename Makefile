@@ -53,6 +53,8 @@ help:
 	@echo "  unit-tests  only the unit testbenches ($(UNIT_TESTS))"
 	@echo "  check       fail when a file under rtl/ is missing from $(FILELIST)"
 	@echo "  clean       remove $(BUILD)"
+	@echo "  synth       synthesis and timing (syn/synth.mk)"
+	@echo "  measure     target measurements, outside CI (dv/measure/measure.mk)"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
 
 # File list
@@ -151,3 +153,6 @@ include $(UNIT_MAKEFILES)
 
 # Synthesis and timing, make synth
 include syn/synth.mk
+
+# Target measurements, outside CI
+-include dv/measure/measure.mk

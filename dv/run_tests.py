@@ -87,7 +87,8 @@ def write_reset_case(case_dir, reset_beat):
     """Cut the case at the reset: writes made so far are repeated, then the beats go on."""
     after = case_dir / "after_reset"
     after.mkdir()
-    beats = [line for line in (case_dir / "beats.txt").read_text().splitlines(keepends=True) if line.strip()]
+    lines = (case_dir / "beats.txt").read_text().splitlines(keepends=True)
+    beats = [line for line in lines if line.strip()]
     (after / "beats.txt").write_text("".join(beats[reset_beat:]))
     writes = []
     for line in (case_dir / "regs.txt").read_text().splitlines():
@@ -151,15 +152,16 @@ def run_case(name, build, sim, timeout):
         knobs = read_knobs(case_dir)
     except ValueError as error:
         return outcome(False, str(error))
+    model_dir = case_dir
     if "reset_beat" in knobs:
-        after = write_reset_case(case_dir, knobs["reset_beat"])
+        model_dir = write_reset_case(case_dir, knobs["reset_beat"])
         log = case_dir / "model_after_reset.log"
-        error = run_step([sys.executable, MODEL, "--case-dir", after], log, timeout, ROOT)
+        error = run_step([sys.executable, MODEL, "--case-dir", model_dir], log, timeout, ROOT)
         if error:
             return outcome(False, f"model after reset {error}: {'; '.join(last_lines(log, 3))}")
-        shutil.copy(after / "expected.txt", case_dir / "expected_after_reset.txt")
+        shutil.copy(model_dir / "expected.txt", case_dir / "expected_after_reset.txt")
     try:
-        write_stat_expectations(after if "reset_beat" in knobs else case_dir, case_dir)
+        write_stat_expectations(model_dir, case_dir)
     except (KeyError, ValueError, IndexError) as error:
         return outcome(False, f"model.json has no usable counts: {error!r}")
 

@@ -177,7 +177,7 @@ module apv_tb;
     if (!$value$plusargs("bp_burst=%d", bp_burst)) bp_burst = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
-    if (!$value$plusargs("drain=%d", drain)) drain = 20_000;
+    if (!$value$plusargs("drain=%d", drain)) drain = 0;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
     if (!$value$plusargs("poll=%d", poll)) poll = 500;
     if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
@@ -232,14 +232,18 @@ module apv_tb;
     // Stream the case
     sensor.run();
     while (!scoreboard.complete()) @(posedge clk);
+
+    // Wait two frame times, at least 20,000 cycles, for a record that should not come
+    if (drain == 0)
+      drain = int'((sensor.longest_frame * 2 > 20_000) ? sensor.longest_frame * 2 : 20_000);
     note($sformatf("all %0d records received, draining %0d cycles", scoreboard.received, drain));
     repeat (drain) @(posedge clk);
     check_counters({case_dir, "/stat_expected.txt"});
 
     scoreboard.close();
-    $display("PASS %s: %0d records, %0d beats, %0d resets, %0d cycles", case_name,
-             scoreboard.received_before_reset + scoreboard.received, sensor.beats_sent,
-             reset.resets, cycle);
+    $display("PASS %s: %0d records, %0d beats, %0d register reads, %0d resets, %0d cycles",
+             case_name, scoreboard.received_before_reset + scoreboard.received, sensor.beats_sent,
+             axil.reads, reset.resets, cycle);
     $finish;
   end
 

@@ -32,7 +32,7 @@ class apv_tb_axil_master;
     int aw_delay;
     int w_delay;
     bit [1:0] resp;
-    int expected;
+    bit [1:0] expected;
 
     order = $urandom_range(2);
     case (order)
@@ -81,14 +81,14 @@ class apv_tb_axil_master;
     if (addr == 8'h24 && strb[0] && data[3:0] != '0) irq_enabled = 1'b1;
 
     expected = expected_resp(addr);
-    if (expected >= 0 && resp != 2'(expected)) begin
+    if (resp != expected) begin
       fail($sformatf(
            "write 0x%02h = 0x%08h answered BRESP %0d, expected %0d", addr, data, resp, expected));
     end
   endtask
 
   task read(bit [7:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    int expected;
+    bit [1:0] expected;
 
     while (read_busy) @(posedge vif.clk);
     read_busy = 1'b1;
@@ -109,10 +109,13 @@ class apv_tb_axil_master;
     reads++;
 
     expected = expected_resp(addr);
-    if (expected >= 0 && resp != 2'(expected)) begin
+    if (resp != expected) begin
       fail($sformatf("read 0x%02h answered RRESP %0d, expected %0d", addr, resp, expected));
     end
-    if (addr == 8'h00 && data != 32'h4150_5601) fail($sformatf("ID reads 0x%08h", data));
+    if (expected == RESP_SLVERR && data != '0) begin
+      fail($sformatf("unmapped read 0x%02h returned 0x%08h", addr, data));
+    end
+    if (addr[7:2] == '0 && data != 32'h4150_5601) fail($sformatf("ID reads 0x%08h", data));
   endtask
 
   // Read random registers in the background, mostly mapped ones
@@ -123,8 +126,8 @@ class apv_tb_axil_master;
 
     forever begin
       repeat ($urandom_range(0, 2 * mean_gap)) @(posedge vif.clk);
-      if ($urandom_range(7) == 0) addr = 8'($urandom) & 8'hFC;
-      else addr = 8'($urandom_range(0, 27) * 4);
+      if ($urandom_range(7) == 0) addr = 8'($urandom);
+      else addr = 8'($urandom_range(0, 8'h87));
       read(addr, data, resp);
     end
   endtask

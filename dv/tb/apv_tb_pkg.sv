@@ -18,11 +18,12 @@ package apv_tb_pkg;
     $display("[%0d] %s", cycle, message);
   endfunction
 
-  // Expected response, or -1 where the interface leaves it open
-  function automatic int expected_resp(bit [7:0] addr);
-    if (addr[1:0] != 2'b00) return -1;
-    if (addr <= 8'h28 || (addr >= 8'h40 && addr <= 8'h6C)) return int'(RESP_OKAY);
-    return int'(RESP_SLVERR);
+  // Expected response, address bits 1:0 ignored
+  function automatic bit [1:0] expected_resp(bit [7:0] addr);
+    bit [7:0] word;
+    word = addr & 8'hFC;
+    if (word <= 8'h28 || (word >= 8'h40 && word <= 8'h84)) return RESP_OKAY;
+    return RESP_SLVERR;
   endfunction
 
   `include "apv_tb_axil_master.svh"

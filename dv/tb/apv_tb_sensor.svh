@@ -19,7 +19,8 @@ class apv_tb_sensor;
 
   longint beats_sent;
   int frames_started;
-  bit done;
+  longint frame_start;
+  longint longest_frame;
 
   function new(virtual apv_tb_pix_if vif, apv_tb_axil_master axil, apv_tb_reset reset,
                apv_tb_scoreboard scoreboard, string case_dir);
@@ -135,7 +136,9 @@ class apv_tb_sensor;
         note($sformatf(
              "sensor: frame %0d of the stream starts at beat %0d", frames_started, beats_sent - 1));
         frames_started++;
+        frame_start = beats_sent - 1;
       end
+      if (beats_sent - frame_start > longest_frame) longest_frame = beats_sent - frame_start;
 
       // Drive noise while idle, which the block must ignore
       vif.tvalid <= 1'b0;
@@ -164,7 +167,6 @@ class apv_tb_sensor;
     end
 
     note($sformatf("sensor: %0d beats and %0d register writes sent", beats_sent, write_index));
-    done = 1'b1;
   endtask
 
 endclass
