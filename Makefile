@@ -53,6 +53,7 @@ help:
 	@echo "  unit-tests  only the unit testbenches ($(UNIT_TESTS))"
 	@echo "  check       fail when a file under rtl/ is missing from $(FILELIST)"
 	@echo "  clean       remove $(BUILD)"
+	@echo "  formal      SymbiYosys proofs (dv/formal/*/formal.mk)"
 	@echo "  synth       synthesis and timing (syn/synth.mk)"
 	@echo "  measure     target measurements, outside CI (dv/measure/measure.mk)"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
@@ -150,6 +151,12 @@ clean:
 	rm -rf $(BUILD)
 
 include $(UNIT_MAKEFILES)
+
+# Formal proofs, make formal
+include $(sort $(wildcard dv/formal/*/formal.mk))
+
+.PHONY: formal
+formal: formal-assign
 
 # Synthesis and timing, make synth
 include syn/synth.mk

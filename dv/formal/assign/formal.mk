@@ -1,7 +1,7 @@
 # Claim ownership proof
 
 ASSIGN_FORMAL_DIR := $(BUILD)/formal/assign
-ASSIGN_FORMAL_TASKS ?= prove bmc
+ASSIGN_FORMAL_TASKS ?= prove bmc cover
 SBY ?= sby
 
 .PHONY: formal-assign
@@ -14,7 +14,7 @@ formal-assign:
 	  echo "formal-assign: sby task $$task"; \
 	  ( cd dv/formal/assign && TMPDIR=/tmp $(SBY) -f -d $(abspath $(ASSIGN_FORMAL_DIR))/$$task \
 	    apv_assign.sby $$task ) > $$log 2>&1; \
-	  grep -E "summary: (engine|failed|Elapsed clock)|DONE" $$log | sed 's/^SBY *[0-9:]* *//'; \
+	  grep -E "summary: +(engine|failed|reached|Elapsed clock)|DONE" $$log | sed 's/^SBY *[0-9:]* *//'; \
 	  if ! grep -q "DONE (PASS" $$log; then \
 	    echo "formal-assign: $$task FAILED, see $$log"; status=1; \
 	  fi; \
