@@ -29,6 +29,12 @@
 #define APV_STAT_LATE       0x64u
 #define APV_STAT_INPUT_ERR  0x68u
 #define APV_STAT_DROP_LATE  0x6Cu
+#define APV_LINK_CYCLES     0x70u
+#define APV_LINK_SEARCH     0x74u
+#define APV_LINK_COAST      0x78u
+#define APV_LINK_UPDATE     0x7Cu
+#define APV_LINK_TRACKS     0x80u
+#define APV_LINK_MAX        0x84u
 
 #define APV_ID_VALUE 0x41505601u
 

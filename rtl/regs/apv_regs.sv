@@ -6,38 +6,40 @@ module apv_regs
     parameter int unsigned MAX_WIDTH  = 1280,
     parameter int unsigned MAX_HEIGHT = 1024
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_axil_awvalid,
-    output logic                        o_axil_awready,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_axil_awvalid,
+    output logic                         o_axil_awready,
     /* verilator lint_off UNUSEDSIGNAL */  // address bits 1:0 and the protection type are ignored
-    input  logic      [AXIL_ADDR_W-1:0] i_axil_awaddr,
-    input  logic      [            2:0] i_axil_awprot,
+    input  logic       [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic       [            2:0] i_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        i_axil_wvalid,
-    output logic                        o_axil_wready,
-    input  logic      [           31:0] i_axil_wdata,
-    input  logic      [            3:0] i_axil_wstrb,
-    output logic                        o_axil_bvalid,
-    input  logic                        i_axil_bready,
-    output logic      [            1:0] o_axil_bresp,
-    input  logic                        i_axil_arvalid,
-    output logic                        o_axil_arready,
+    input  logic                         i_axil_wvalid,
+    output logic                         o_axil_wready,
+    input  logic       [           31:0] i_axil_wdata,
+    input  logic       [            3:0] i_axil_wstrb,
+    output logic                         o_axil_bvalid,
+    input  logic                         i_axil_bready,
+    output logic       [            1:0] o_axil_bresp,
+    input  logic                         i_axil_arvalid,
+    output logic                         o_axil_arready,
     /* verilator lint_off UNUSEDSIGNAL */  // address bits 1:0 and the protection type are ignored
-    input  logic      [AXIL_ADDR_W-1:0] i_axil_araddr,
-    input  logic      [            2:0] i_axil_arprot,
+    input  logic       [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic       [            2:0] i_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        o_axil_rvalid,
-    input  logic                        i_axil_rready,
-    output logic      [           31:0] o_axil_rdata,
-    output logic      [            1:0] o_axil_rresp,
+    output logic                         o_axil_rvalid,
+    input  logic                         i_axil_rready,
+    output logic       [           31:0] o_axil_rdata,
+    output logic       [            1:0] o_axil_rresp,
     /* verilator lint_off UNUSEDSIGNAL */  // ingest latches o_cfg_next itself at this strobe
-    input  logic                        i_sof,
+    input  logic                         i_sof,
     /* verilator lint_on UNUSEDSIGNAL */
-    output cfg_t                        o_cfg_next,
-    input  stat_evt_t                   i_stat,
-    input  logic      [    COUNT_W-1:0] i_live_tracks,
-    output logic                        o_irq
+    output cfg_t                         o_cfg_next,
+    input  stat_evt_t                    i_stat,
+    input  logic       [    COUNT_W-1:0] i_live_tracks,
+    input  logic                         i_link_perf_valid,
+    input  link_perf_t                   i_link_perf,
+    output logic                         o_irq
 );
 
   localparam int unsigned DATA_W = 32;
@@ -70,6 +72,12 @@ module apv_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_LATE = 8'h64;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_INPUT_ERR = 8'h68;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_DROP_LATE = 8'h6C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_CYCLES = 8'h70;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_SEARCH = 8'h74;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_COAST = 8'h78;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_UPDATE = 8'h7C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_TRACKS = 8'h80;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_MAX = 8'h84;
 
   // Counter indices
   localparam int unsigned CNT_FRAMES = 0;
@@ -107,47 +115,49 @@ module apv_regs
   localparam logic signed [3:0] BIRTH_EXP_MAX = 4'sd4;
   localparam logic [2:0] MAX_CAND_LIMIT = 3'd4;
 
-  cfg_t                               shadow_r;
-  cfg_t                               shadow_nxt;
-  logic [      IRQ_W-1:0]             irq_status_r;
-  logic [      IRQ_W-1:0]             irq_status_nxt;
-  logic [      IRQ_W-1:0]             irq_enable_r;
-  logic [      IRQ_W-1:0]             irq_enable_nxt;
-  logic [      IRQ_W-1:0]             irq_clear;
-  logic [      IRQ_W-1:0]             irq_event;
-  logic [   COUNTERS-1:0][DATA_W-1:0] count_r;
-  logic [   COUNTERS-1:0][       1:0] count_inc;
-  logic                               stat_clear;
+  cfg_t                                     shadow_r;
+  cfg_t                                     shadow_nxt;
+  logic       [      IRQ_W-1:0]             irq_status_r;
+  logic       [      IRQ_W-1:0]             irq_status_nxt;
+  logic       [      IRQ_W-1:0]             irq_enable_r;
+  logic       [      IRQ_W-1:0]             irq_enable_nxt;
+  logic       [      IRQ_W-1:0]             irq_clear;
+  logic       [      IRQ_W-1:0]             irq_event;
+  logic       [   COUNTERS-1:0][DATA_W-1:0] count_r;
+  logic       [   COUNTERS-1:0][       1:0] count_inc;
+  logic                                     stat_clear;
+  link_perf_t                               link_perf_r;
+  logic       [     DATA_W-1:0]             link_max_r;
 
   // Write channel
-  logic                               aw_held_r;
-  logic [AXIL_ADDR_W-1:0]             aw_addr_r;
-  logic                               w_held_r;
-  logic [     DATA_W-1:0]             w_data_r;
-  logic [            3:0]             w_strb_r;
-  logic                               b_valid_r;
-  logic [            1:0]             b_resp_r;
-  logic                               aw_fire;
-  logic                               w_fire;
-  logic                               write_en;
-  logic [AXIL_ADDR_W-1:0]             write_addr;
-  logic [     DATA_W-1:0]             write_data;
-  logic [            3:0]             write_strb;
-  logic [     DATA_W-1:0]             write_mask;
-  logic [     DATA_W-1:0]             write_old;
+  logic                                     aw_held_r;
+  logic       [AXIL_ADDR_W-1:0]             aw_addr_r;
+  logic                                     w_held_r;
+  logic       [     DATA_W-1:0]             w_data_r;
+  logic       [            3:0]             w_strb_r;
+  logic                                     b_valid_r;
+  logic       [            1:0]             b_resp_r;
+  logic                                     aw_fire;
+  logic                                     w_fire;
+  logic                                     write_en;
+  logic       [AXIL_ADDR_W-1:0]             write_addr;
+  logic       [     DATA_W-1:0]             write_data;
+  logic       [            3:0]             write_strb;
+  logic       [     DATA_W-1:0]             write_mask;
+  logic       [     DATA_W-1:0]             write_old;
   /* verilator lint_off UNUSEDSIGNAL */  // no register holds bits 31:27 or 15
-  logic [     DATA_W-1:0]             write_word;
+  logic       [     DATA_W-1:0]             write_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               write_mapped;
+  logic                                     write_mapped;
 
   // Read channel
-  logic                               r_valid_r;
-  logic [     DATA_W-1:0]             r_data_r;
-  logic [            1:0]             r_resp_r;
-  logic                               ar_fire;
-  logic [     DATA_W-1:0]             read_word;
-  logic [AXIL_ADDR_W-1:0]             read_addr;
-  logic                               read_mapped;
+  logic                                     r_valid_r;
+  logic       [     DATA_W-1:0]             r_data_r;
+  logic       [            1:0]             r_resp_r;
+  logic                                     ar_fire;
+  logic       [     DATA_W-1:0]             read_word;
+  logic       [AXIL_ADDR_W-1:0]             read_addr;
+  logic                                     read_mapped;
 
   // Correct an illegal width
   function automatic logic [DIM_W-1:0] fix_width(input logic [DIM_W-1:0] value);
@@ -242,7 +252,7 @@ module apv_regs
 
   // Tell mapped offsets from holes
   function automatic logic is_mapped(input logic [AXIL_ADDR_W-1:0] addr);
-    return (addr <= ADDR_STAT_CLEAR) || ((addr >= ADDR_STAT_FRAMES) && (addr <= ADDR_STAT_DROP_LATE));
+    return (addr <= ADDR_STAT_CLEAR) || ((addr >= ADDR_STAT_FRAMES) && (addr <= ADDR_LINK_MAX));
   endfunction
 
   // Encode any register for a read
@@ -255,6 +265,12 @@ module apv_regs
       ADDR_STAT_DROP_CAP, ADDR_STAT_DROP_LINK, ADDR_STAT_DROP_TABLE, ADDR_STAT_LATE,
       ADDR_STAT_INPUT_ERR, ADDR_STAT_DROP_LATE:
       return count_r[counter_index(addr)];
+      ADDR_LINK_CYCLES: return link_perf_r.cycles;
+      ADDR_LINK_SEARCH: return link_perf_r.search;
+      ADDR_LINK_COAST: return link_perf_r.coast;
+      ADDR_LINK_UPDATE: return link_perf_r.update;
+      ADDR_LINK_TRACKS: return DATA_W'(link_perf_r.tracks);
+      ADDR_LINK_MAX: return link_max_r;
       default: return settings_word(addr);
     endcase
   endfunction
@@ -438,6 +454,19 @@ module apv_regs
     end
   end
 
+  // Keep the figures of the last finished linking
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || stat_clear) begin
+      link_perf_r <= '0;
+      link_max_r  <= '0;
+    end else if (i_link_perf_valid) begin
+      link_perf_r <= i_link_perf;
+      if (i_link_perf.cycles > link_max_r) begin
+        link_max_r <= i_link_perf.cycles;
+      end
+    end
+  end
+
   // Return one read at a time
   assign o_axil_arready = i_rst_n && !r_valid_r;
   assign ar_fire = i_axil_arvalid && o_axil_arready;
@@ -504,6 +533,10 @@ module apv_regs
                    && shadow_r.link.r2.exponent <= RADIUS_EXP_MAX
                    && shadow_r.link.rb.exponent <= BIRTH_EXP_MAX)
   else $error("apv_regs shadow holds an illegal value");
+
+  a_link_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_max_r >= link_perf_r.cycles)
+  else $error("apv_regs LINK_MAX below LINK_CYCLES");
 
   a_cfg_by_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_en |=> $stable(o_cfg_next))

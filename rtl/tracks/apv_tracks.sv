@@ -15,6 +15,11 @@ module apv_tracks
     input logic                    i_close_valid,
     input logic       [SLOT_W-1:0] i_close_slot,
 
+    // End of an epoch
+    input logic               i_stop_valid,
+    input logic [FRAME_W-1:0] i_stop_frame,
+    input logic               i_stop_empty,
+
     // Search
     output link_ctx_t o_ctx,
     output logic      o_search_abort,
@@ -50,8 +55,10 @@ module apv_tracks
     output logic [63:0] o_rec_tdata,
     output logic        o_rec_tlast,
 
-    output stat_evt_t               o_stat,
-    output logic      [COUNT_W-1:0] o_live_tracks
+    output stat_evt_t                o_stat,
+    output logic       [COUNT_W-1:0] o_live_tracks,
+    output logic                     o_link_perf_valid,
+    output link_perf_t               o_link_perf
 );
 
   // Sequencer
@@ -99,6 +106,7 @@ module apv_tracks
   rec_t                      sweep_record;
   logic                      end_lost;
   logic                      end_late;
+  logic                      end_stop;
   logic                      rob_lookup_valid;
   lookup_req_t               rob_lookup;
   logic                      rob_job_valid;
@@ -143,6 +151,9 @@ module apv_tracks
       .i_desc        (i_desc),
       .i_close_valid (i_close_valid),
       .i_close_slot  (i_close_slot),
+      .i_stop_valid  (i_stop_valid),
+      .i_stop_frame  (i_stop_frame),
+      .i_stop_empty  (i_stop_empty),
       .o_ctx         (o_ctx),
       .o_search_abort(o_search_abort),
       .i_search_idle (i_search_idle),
@@ -170,10 +181,14 @@ module apv_tracks
       .i_drop_table  (drop_table_event),
       .i_end_lost    (end_lost),
       .i_end_late    (end_late),
+      .i_end_stop    (end_stop),
       .i_out_room    (out_room),
       .o_eob_push    (eob_push),
       .o_eob         (eob_record),
-      .o_stat        (o_stat)
+      .o_stat        (o_stat),
+      .i_live_tracks (o_live_tracks),
+      .o_perf_valid  (o_link_perf_valid),
+      .o_perf        (o_link_perf)
   );
 
   apv_tracks_table #(
@@ -223,6 +238,7 @@ module apv_tracks
       .o_busy            (sweep_busy),
       .i_hwm             (hwm),
       .i_mark            (mark),
+      .i_none_held       (o_ctx.empty_k1),
       .i_gap_limit       (gap_limit),
       .i_width           (o_ctx.width),
       .i_height          (o_ctx.height),
@@ -239,7 +255,8 @@ module apv_tracks
       .o_rec_push        (sweep_rec_push),
       .o_rec             (sweep_record),
       .o_end_lost        (end_lost),
-      .o_end_late        (end_late)
+      .o_end_late        (end_late),
+      .o_end_stop        (end_stop)
   );
 
   apv_tracks_walk u_walk (
@@ -423,6 +440,16 @@ module apv_tracks
       o_ctx
   ))
   else $error("apv_tracks context changed during a linking");
+
+  a_stop_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eob_push && eob_record[REC_W-6] |-> o_live_tracks == '0)
+  else $error("apv_tracks live tracks left after the stop batch");
+
+  a_empty_frame_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_linking && o_ctx.empty_k1 |-> !o_ps_req_valid || o_ps_req.slot != o_ctx.slot_k1)
+  else $error("apv_tracks read of an empty frame");
 
   a_width_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

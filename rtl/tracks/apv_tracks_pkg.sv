@@ -55,9 +55,10 @@ package apv_tracks_pkg;
     PHASE_WALK  = 2'd3
   } phase_e;
 
-  typedef enum logic {
-    SWEEP_COAST = 1'b0,
-    SWEEP_LATE  = 1'b1
+  typedef enum logic [1:0] {
+    SWEEP_COAST = 2'd0,
+    SWEEP_LATE  = 2'd1,
+    SWEEP_STOP  = 2'd2
   } sweep_mode_e;
 
   // One frame-(k+1) particle of the walk

@@ -15,6 +15,11 @@ module apv_tracks_seq
     input logic                    i_close_valid,
     input logic       [SLOT_W-1:0] i_close_slot,
 
+    // End of an epoch
+    input logic               i_stop_valid,
+    input logic [FRAME_W-1:0] i_stop_frame,
+    input logic               i_stop_empty,
+
     // Linking context and search control
     output link_ctx_t o_ctx,
     output logic      o_search_abort,
@@ -49,12 +54,18 @@ module apv_tracks_seq
     input logic i_drop_table,
     input logic i_end_lost,
     input logic i_end_late,
+    input logic i_end_stop,
 
     // End of batch
     input  logic      i_out_room,
     output logic      o_eob_push,
     output rec_t      o_eob,
-    output stat_evt_t o_stat
+    output stat_evt_t o_stat,
+
+    // Linking time
+    input  logic       [COUNT_W-1:0] i_live_tracks,
+    output logic                     o_perf_valid,
+    output link_perf_t               o_perf
 );
 
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -73,7 +84,8 @@ module apv_tracks_seq
     SEQ_LATE       = 4'd7,
     SEQ_ACCOUNT    = 4'd8,
     SEQ_EOB        = 4'd9,
-    SEQ_FINISH     = 4'd10
+    SEQ_FINISH     = 4'd10,
+    SEQ_STOP       = 4'd11
   } seq_e;
 
   seq_e                        state_r;
@@ -94,6 +106,8 @@ module apv_tracks_seq
   logic                        late_nxt;
   logic                        skipped_r;
   logic                        skipped_nxt;
+  logic                        stop_r;
+  logic                        stop_nxt;
   logic                        store_stop_r;
   logic                        store_stop_nxt;
   link_ctx_t                   ctx_r;
@@ -134,12 +148,24 @@ module apv_tracks_seq
   logic        [PENDING_W-1:0] late_pending_nxt;
   stat_evt_t                   stat_r;
   stat_evt_t                   stat_nxt;
+  link_perf_t                  perf_r;
+  link_perf_t                  perf_nxt;
 
   logic        [  FRAME_W-1:0] history_frame_r      [HISTORY];
   logic        [  COUNT_W-1:0] history_count_r      [HISTORY];
   logic        [ DETECT_W-1:0] history_drops_r      [HISTORY];
   logic        [  HISTORY-1:0] history_valid_r;
   logic        [HISTORY_W-1:0] close_entry;
+  logic        [  HISTORY-1:0] last_mark_r;
+  logic        [  FRAME_W-1:0] last_frame_r         [HISTORY];
+  logic        [HISTORY_W-1:0] stop_entry;
+  logic                        last_k;
+  logic                        last_k1;
+  logic                        empty_k1;
+  logic                        empty_k2;
+  logic        [  FRAME_W-1:0] frames_needed;
+  logic        [   SLOT_W-1:0] slot_link;
+  logic        [   SLOT_W-1:0] slot_geom;
 
   logic        [  FRAME_W-1:0] frame_k1;
   logic        [  FRAME_W-1:0] frame_k2;
@@ -169,6 +195,11 @@ module apv_tracks_seq
   logic        [  COUNT_W-1:0] count_hist_k1;
   logic        [ DETECT_W-1:0] drops_hist_k1;
 
+  // Count up, holding at the top
+  function automatic logic [31:0] saturating_increment(input logic [31:0] value);
+    return (value == '1) ? value : value + 1'b1;
+  endfunction
+
   // Keep the counts of the last closed frames, because a linking that falls behind can find
   // its frames overwritten in the store
   assign close_entry = i_desc[close_slot_r].frame[HISTORY_W-1:0];
@@ -190,6 +221,29 @@ module apv_tracks_seq
     end
   end
 
+  // Mark the last frame of each ended epoch. A close clears the mark of its entry, and a stop
+  // in the same cycle wins because it always follows the close of its own frame.
+  assign stop_entry = i_stop_frame[HISTORY_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_mark_r <= '0;
+    end else begin
+      if (close_seen_r) begin
+        last_mark_r[close_entry] <= 1'b0;
+      end
+      if (i_stop_valid && !i_stop_empty) begin
+        last_mark_r[stop_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stop_valid && !i_stop_empty) begin
+      last_frame_r[stop_entry] <= i_stop_frame;
+    end
+  end
+
   // Frames and slots of the next linking
   assign frame_k1 = next_k_r + 1'b1;
   assign frame_k2 = next_k_r + FRAME_W'(2);
@@ -206,20 +260,29 @@ module apv_tracks_seq
   assign count_hist_k1 = known_k1 ? history_count_r[entry_k1] : '0;
   assign drops_hist_k1 = known_k1 ? history_drops_r[entry_k1] : '0;
 
-  // Start once frame k+2 has closed, late if frame k+3 has too
+  // Frames after the last frame of an ended epoch are empty
+  assign last_k = last_mark_r[entry_k] && (last_frame_r[entry_k] == next_k_r);
+  assign last_k1 = last_mark_r[entry_k1] && (last_frame_r[entry_k1] == frame_k1);
+  assign empty_k1 = last_k;
+  assign empty_k2 = last_k || last_k1;
+
+  // Start once frame k+2 has closed or counts as closed, late if frame k+3 has closed too
   assign close_pending = i_close_valid || close_seen_r;
   assign distance = latest_r - next_k_r;
+  assign frames_needed = last_k ? FRAME_W'(0) : (last_k1 ? FRAME_W'(1) : FRAME_W'(2));
   assign may_start = started_r && !close_pending && !distance[FRAME_W-1] &&
-      (distance >= FRAME_W'(2));
+      (distance >= frames_needed);
   assign deadline_passed = distance >= FRAME_W'(3);
   assign intact = (i_desc[slot_k].state == SLOT_CLOSED) && (i_desc[slot_k].frame == next_k_r) &&
-      (i_desc[slot_k1].state == SLOT_CLOSED) && (i_desc[slot_k1].frame == frame_k1) &&
-      (i_desc[slot_k2].state == SLOT_CLOSED) && (i_desc[slot_k2].frame == frame_k2);
+      (empty_k1 || ((i_desc[slot_k1].state == SLOT_CLOSED) && (i_desc[slot_k1].frame == frame_k1))) &&
+      (empty_k2 || ((i_desc[slot_k2].state == SLOT_CLOSED) && (i_desc[slot_k2].frame == frame_k2)));
 
-  // Squared radii from frame k+2's LINK copy
-  assign r1_sq = radius_sq(i_desc[slot_k2].link.r1);
-  assign r2_sq = radius_sq(i_desc[slot_k2].link.r2);
-  assign rb_sq = radius_sq(i_desc[slot_k2].link.rb);
+  // Take the LINK copy of frame k+2, or of the last frame of an ended epoch
+  assign slot_link = last_k ? slot_k : (last_k1 ? slot_k1 : slot_k2);
+  assign slot_geom = empty_k1 ? slot_k : slot_k1;
+  assign r1_sq = radius_sq(i_desc[slot_link].link.r1);
+  assign r2_sq = radius_sq(i_desc[slot_link].link.r2);
+  assign rb_sq = radius_sq(i_desc[slot_link].link.rb);
 
   // Watch for frame k+3 closing while this linking runs
   assign running = (state_r == SEQ_CLEAR) || (state_r == SEQ_CLEAR_WAIT) ||
@@ -244,6 +307,7 @@ module apv_tracks_seq
     latest_nxt = latest_r;
     late_nxt = late_r;
     skipped_nxt = skipped_r;
+    stop_nxt = stop_r;
     store_stop_nxt = store_stop_r;
     ctx_nxt = ctx_r;
     gap_limit_nxt = gap_limit_r;
@@ -252,7 +316,7 @@ module apv_tracks_seq
     detect_drops_nxt = detect_drops_r;
     trk_count_nxt = trk_count_r + EVT_W'(i_trk);
     new_count_nxt = new_count_r + EVT_W'(i_born);
-    end_count_nxt = end_count_r + EVT_W'(i_end_lost) + EVT_W'(i_end_late);
+    end_count_nxt = end_count_r + EVT_W'(i_end_lost) + EVT_W'(i_end_late) + EVT_W'(i_end_stop);
     trk_prev_nxt = trk_prev_r;
     link_drops_nxt = link_drops_r;
     drain_nxt = drain_r;
@@ -283,16 +347,19 @@ module apv_tracks_seq
           ctx_nxt.slot_k = slot_k;
           ctx_nxt.slot_k1 = slot_k1;
           ctx_nxt.slot_k2 = slot_k2;
-          ctx_nxt.width = i_desc[slot_k1].width;
-          ctx_nxt.height = i_desc[slot_k1].height;
+          ctx_nxt.width = i_desc[slot_geom].width;
+          ctx_nxt.height = i_desc[slot_geom].height;
           ctx_nxt.r1_sq = (|r1_sq[31:DIST_W]) ? '1 : r1_sq[DIST_W-1:0];
           ctx_nxt.r2_sq = (|r2_sq[31:DIST_W]) ? '1 : r2_sq[DIST_W-1:0];
           ctx_nxt.rb_sq = (|rb_sq[31:BIRTH_DIST_W]) ? '1 : rb_sq[BIRTH_DIST_W-1:0];
-          ctx_nxt.max_cand = i_desc[slot_k2].link.max_cand;
-          gap_limit_nxt = i_desc[slot_k2].link.gap;
+          ctx_nxt.max_cand = i_desc[slot_link].link.max_cand;
+          ctx_nxt.empty_k1 = empty_k1;
+          ctx_nxt.empty_k2 = empty_k2;
+          gap_limit_nxt = i_desc[slot_link].link.gap;
           count_k_nxt = count_hist_k;
-          count_k1_nxt = count_hist_k1;
-          detect_drops_nxt = drops_hist_k1;
+          count_k1_nxt = empty_k1 ? '0 : count_hist_k1;
+          detect_drops_nxt = empty_k1 ? '0 : drops_hist_k1;
+          stop_nxt = last_k;
           trk_count_nxt = '0;
           new_count_nxt = '0;
           end_count_nxt = '0;
@@ -304,6 +371,12 @@ module apv_tracks_seq
             sweep_start_nxt = 1'b1;
             sweep_mode_nxt = SWEEP_LATE;
             state_nxt = SEQ_LATE;
+          end else if (empty_k1) begin
+            // No track can claim in an empty frame, so go straight to the coast pass
+            phase_nxt = PHASE_SWEEP;
+            sweep_start_nxt = 1'b1;
+            sweep_mode_nxt = SWEEP_COAST;
+            state_nxt = SEQ_COAST;
           end else begin
             phase_nxt = PHASE_CLAIM;
             clear_nxt = 1'b1;
@@ -339,7 +412,11 @@ module apv_tracks_seq
       end
 
       SEQ_COAST: begin
-        if (!i_sweep_busy) begin
+        if (!i_sweep_busy && stop_r) begin
+          sweep_start_nxt = 1'b1;
+          sweep_mode_nxt = SWEEP_STOP;
+          state_nxt = SEQ_STOP;
+        end else if (!i_sweep_busy) begin
           phase_nxt = PHASE_WALK;
           walk_start_nxt = 1'b1;
           state_nxt = SEQ_WALK;
@@ -368,6 +445,16 @@ module apv_tracks_seq
       end
 
       SEQ_LATE: begin
+        if (!i_sweep_busy && stop_r) begin
+          sweep_start_nxt = 1'b1;
+          sweep_mode_nxt = SWEEP_STOP;
+          state_nxt = SEQ_STOP;
+        end else if (!i_sweep_busy) begin
+          state_nxt = SEQ_ACCOUNT;
+        end
+      end
+
+      SEQ_STOP: begin
         if (!i_sweep_busy) begin
           state_nxt = SEQ_ACCOUNT;
         end
@@ -392,6 +479,7 @@ module apv_tracks_seq
           next_k_nxt = next_k_r + 1'b1;
           late_nxt = 1'b0;
           skipped_nxt = 1'b0;
+          stop_nxt = 1'b0;
           store_stop_nxt = 1'b0;
           phase_nxt = PHASE_NONE;
           state_nxt = SEQ_IDLE;
@@ -414,13 +502,33 @@ module apv_tracks_seq
     end
   end
 
+  // Time the phases of the running linking
+  always_comb begin
+    perf_nxt = perf_r;
+    if (state_r == SEQ_IDLE) begin
+      if (may_start) begin
+        perf_nxt = '0;
+        perf_nxt.cycles = 32'd1;
+        perf_nxt.tracks = i_live_tracks;
+      end
+    end else if (state_r != SEQ_FINISH) begin
+      perf_nxt.cycles = saturating_increment(perf_r.cycles);
+      case (state_r)
+        SEQ_CLEAR, SEQ_CLEAR_WAIT, SEQ_ROUND: perf_nxt.search = saturating_increment(perf_r.search);
+        SEQ_COAST: perf_nxt.coast = saturating_increment(perf_r.coast);
+        SEQ_WALK: perf_nxt.update = saturating_increment(perf_r.update);
+        default: ;
+      endcase
+    end
+  end
+
   // Count the drops out one pulse per cycle
   always_comb begin
     unlinked_pending_nxt = unlinked_pending_r;
     late_pending_nxt = late_pending_r;
     stat_nxt = '0;
     stat_nxt.born = i_born;
-    stat_nxt.ended = i_end_lost || i_end_late;
+    stat_nxt.ended = i_end_lost || i_end_late || i_end_stop;
     stat_nxt.late = i_end_late;
     stat_nxt.drop_table = i_drop_table;
     stat_nxt.batch_done = o_eob_push;
@@ -453,6 +561,7 @@ module apv_tracks_seq
       close_slot_r <= '0;
       late_r <= 1'b0;
       skipped_r <= 1'b0;
+      stop_r <= 1'b0;
       store_stop_r <= 1'b0;
       ctx_r <= '0;
       gap_limit_r <= '0;
@@ -473,6 +582,7 @@ module apv_tracks_seq
       unlinked_pending_r <= '0;
       late_pending_r <= '0;
       stat_r <= '0;
+      perf_r <= '0;
     end else begin
       state_r <= state_nxt;
       phase_r <= phase_nxt;
@@ -484,6 +594,7 @@ module apv_tracks_seq
       close_slot_r <= i_close_slot;
       late_r <= late_nxt;
       skipped_r <= skipped_nxt;
+      stop_r <= stop_nxt;
       store_stop_r <= store_stop_nxt;
       ctx_r <= ctx_nxt;
       gap_limit_r <= gap_limit_nxt;
@@ -504,6 +615,7 @@ module apv_tracks_seq
       unlinked_pending_r <= unlinked_pending_nxt;
       late_pending_r <= late_pending_nxt;
       stat_r <= stat_nxt;
+      perf_r <= perf_nxt;
     end
   end
 
@@ -523,9 +635,11 @@ module apv_tracks_seq
   assign o_sweep_mode = sweep_mode_r;
   assign o_walk_start = walk_start_r;
   assign o_stat = stat_r;
+  assign o_perf_valid = o_eob_push;
+  assign o_perf = perf_r;
   assign o_eob = batch_record(
       {
-        1'b0, 1'b0, skipped_r, late_r
+        1'b0, stop_r, skipped_r, late_r
       },
       o_frame_k1,
       detect_field,
@@ -544,7 +658,7 @@ module apv_tracks_seq
 
   a_history_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_IDLE && may_start |-> known_k && known_k1)
+      state_r == SEQ_IDLE && may_start |-> known_k && (known_k1 || empty_k1))
   else $warning("apv_tracks_seq linking fell %0d frames behind, its counts were lost", distance);
 
   a_trk_bound :

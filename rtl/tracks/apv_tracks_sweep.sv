@@ -12,6 +12,7 @@ module apv_tracks_sweep
     output logic                      o_busy,
     input  logic        [COUNT_W-1:0] i_hwm,
     input  logic                      i_mark,
+    input  logic                      i_none_held,
     input  logic        [  GAP_W-1:0] i_gap_limit,
     input  logic        [  DIM_W-1:0] i_width,
     input  logic        [  DIM_W-1:0] i_height,
@@ -37,7 +38,8 @@ module apv_tracks_sweep
     output rec_t o_rec,
 
     output logic o_end_lost,
-    output logic o_end_late
+    output logic o_end_late,
+    output logic o_end_stop
 );
 
   typedef enum logic [1:0] {
@@ -61,6 +63,7 @@ module apv_tracks_sweep
   track_t                    stage3_entry_r;
 
   logic                      coasting;
+  end_reason_e               reason;
   logic                      stopping;
   logic                      pass_left;
   logic                      port_taken;
@@ -75,7 +78,7 @@ module apv_tracks_sweep
   logic                      drained;
   logic                      finished;
 
-  // Abort stops only the coast pass, the late pass always runs to the end
+  // Abort stops only the coast pass, the late and stop passes always run to the end
   assign coasting = mode_r == SWEEP_COAST;
   assign stopping = coasting && i_abort;
   assign pass_left = index_r < i_hwm;
@@ -95,10 +98,10 @@ module apv_tracks_sweep
     action = ACT_NONE;
     if (stage2_valid_r && stage2_entry_r.valid) begin
       if (coasting) begin
-        if (!i_lookup_rsp.state.holds) begin
+        if (i_none_held || !i_lookup_rsp.state.holds) begin
           action = (stage2_entry_r.gap < i_gap_limit) ? ACT_COAST : ACT_END;
         end
-      end else if (stage2_entry_r.mark != i_mark) begin
+      end else if ((mode_r == SWEEP_STOP) || (stage2_entry_r.mark != i_mark)) begin
         action = ACT_END;
       end
     end
@@ -118,6 +121,15 @@ module apv_tracks_sweep
     coasted.gap = stage2_entry_r.gap + 1'b1;
   end
 
+  // Name the END reason of the pass
+  always_comb begin
+    case (mode_r)
+      SWEEP_COAST: reason = END_LOST;
+      SWEEP_LATE:  reason = END_LATE;
+      default:     reason = END_STOP;
+    endcase
+  end
+
   // Write back, free the slot and send END
   always_comb begin
     o_tab_valid = issue || port_taken;
@@ -132,7 +144,7 @@ module apv_tracks_sweep
     o_rec_push = stage3_action_r == ACT_END;
     o_rec = track_record(
       REC_END,
-      coasting ? END_LOST : END_LATE,
+      reason,
       i_frame,
       stage3_entry_r.gen,
       stage3_track_r,
@@ -143,8 +155,9 @@ module apv_tracks_sweep
       '0,
       stage3_entry_r.age
     );
-    o_end_lost = o_rec_push && coasting;
-    o_end_late = o_rec_push && !coasting;
+    o_end_lost = o_rec_push && (reason == END_LOST);
+    o_end_late = o_rec_push && (reason == END_LATE);
+    o_end_stop = o_rec_push && (reason == END_STOP);
   end
 
   assign drained  = !stage1_valid_r && !stage2_valid_r && !port_taken;

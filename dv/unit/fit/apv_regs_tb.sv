@@ -12,61 +12,65 @@ module apv_regs_tb
   localparam int unsigned RANDOM_WRITES = 3000;
   localparam int unsigned COUNT_CYCLES = 2000;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic                        awvalid = 1'b0;
-  logic                        awready;
-  logic      [AXIL_ADDR_W-1:0] awaddr = '0;
-  logic                        wvalid = 1'b0;
-  logic                        wready;
-  logic      [           31:0] wdata = '0;
-  logic      [            3:0] wstrb = '0;
-  logic                        bvalid;
-  logic                        bready = 1'b0;
-  logic      [            1:0] bresp;
-  logic                        arvalid = 1'b0;
-  logic                        arready;
-  logic      [AXIL_ADDR_W-1:0] araddr = '0;
-  logic                        rvalid;
-  logic                        rready = 1'b0;
-  logic      [           31:0] rdata;
-  logic      [            1:0] rresp;
-  logic                        sof = 1'b0;
-  cfg_t                        cfg_next;
-  stat_evt_t                   stat = '0;
-  logic      [    COUNT_W-1:0] live_tracks = '0;
-  logic                        irq;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         awvalid = 1'b0;
+  logic                         awready;
+  logic       [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic                         wvalid = 1'b0;
+  logic                         wready;
+  logic       [           31:0] wdata = '0;
+  logic       [            3:0] wstrb = '0;
+  logic                         bvalid;
+  logic                         bready = 1'b0;
+  logic       [            1:0] bresp;
+  logic                         arvalid = 1'b0;
+  logic                         arready;
+  logic       [AXIL_ADDR_W-1:0] araddr = '0;
+  logic                         rvalid;
+  logic                         rready = 1'b0;
+  logic       [           31:0] rdata;
+  logic       [            1:0] rresp;
+  logic                         sof = 1'b0;
+  cfg_t                         cfg_next;
+  stat_evt_t                    stat = '0;
+  logic       [    COUNT_W-1:0] live_tracks = '0;
+  logic                         link_perf_valid = 1'b0;
+  link_perf_t                   link_perf = '0;
+  logic                         irq;
 
   apv_regs #(
       .MAX_WIDTH (MAX_WIDTH),
       .MAX_HEIGHT(MAX_HEIGHT)
   ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awprot (3'b000),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .o_axil_bresp  (bresp),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .i_axil_araddr (araddr),
-      .i_axil_arprot (3'b000),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .i_sof         (sof),
-      .o_cfg_next    (cfg_next),
-      .i_stat        (stat),
-      .i_live_tracks (live_tracks),
-      .o_irq         (irq)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_axil_awvalid   (awvalid),
+      .o_axil_awready   (awready),
+      .i_axil_awaddr    (awaddr),
+      .i_axil_awprot    (3'b000),
+      .i_axil_wvalid    (wvalid),
+      .o_axil_wready    (wready),
+      .i_axil_wdata     (wdata),
+      .i_axil_wstrb     (wstrb),
+      .o_axil_bvalid    (bvalid),
+      .i_axil_bready    (bready),
+      .o_axil_bresp     (bresp),
+      .i_axil_arvalid   (arvalid),
+      .o_axil_arready   (arready),
+      .i_axil_araddr    (araddr),
+      .i_axil_arprot    (3'b000),
+      .o_axil_rvalid    (rvalid),
+      .i_axil_rready    (rready),
+      .o_axil_rdata     (rdata),
+      .o_axil_rresp     (rresp),
+      .i_sof            (sof),
+      .o_cfg_next       (cfg_next),
+      .i_stat           (stat),
+      .i_live_tracks    (live_tracks),
+      .i_link_perf_valid(link_perf_valid),
+      .i_link_perf      (link_perf),
+      .o_irq            (irq)
   );
 
   always #1 clk = !clk;
@@ -77,6 +81,7 @@ module apv_regs_tb
   // Reference register file, written from the register map
   logic [31:0] model[logic [7:0]];
   logic [31:0] counts[logic [7:0]];
+  logic [31:0] links[logic [7:0]];
 
   task automatic check(bit condition, string what);
     checks++;
@@ -95,8 +100,13 @@ module apv_regs_tb
                         8'h6C};
   endfunction
 
+  function automatic bit is_link(logic [7:0] addr);
+    return addr inside {8'h70, 8'h74, 8'h78, 8'h7C, 8'h80, 8'h84};
+  endfunction
+
   function automatic bit is_mapped(logic [7:0] addr);
-    return is_rw(addr) || is_counter(addr) || addr inside {8'h00, 8'h20, 8'h28, 8'h48};
+    return is_rw(addr) || is_counter(addr) || is_link(addr) ||
+        addr inside {8'h00, 8'h20, 8'h28, 8'h48};
   endfunction
 
   function automatic logic [31:0] field_mask(logic [7:0] addr);
@@ -163,12 +173,39 @@ module apv_regs_tb
     model[8'h20] = 32'h0;
     counts.delete();
     for (int a = 8'h40; a <= 8'h6C; a += 4) counts[8'(a)] = 32'h0;
+    clear_links();
   endtask
+
+  task automatic clear_links();
+    for (int a = 8'h70; a <= 8'h84; a += 4) links[8'(a)] = 32'h0;
+  endtask
+
+  // A finished linking replaces the figures and may raise the maximum
+  task automatic model_link(link_perf_t value);
+    links[8'h70] = value.cycles;
+    links[8'h74] = value.search;
+    links[8'h78] = value.coast;
+    links[8'h7C] = value.update;
+    links[8'h80] = 32'(value.tracks);
+    if (value.cycles > links[8'h84]) links[8'h84] = value.cycles;
+  endtask
+
+  // Draw linking figures, mostly small, sometimes near the top of the range
+  function automatic link_perf_t random_link();
+    link_perf_t value;
+    value.cycles = ($urandom_range(0, 7) == 0) ? $urandom : 32'($urandom_range(0, 500000));
+    value.search = $urandom;
+    value.coast  = $urandom;
+    value.update = $urandom;
+    value.tracks = COUNT_W'($urandom);
+    return value;
+  endfunction
 
   function automatic logic [31:0] model_read(logic [7:0] addr);
     if (addr == 8'h00) return 32'h4150_5601;
     if (addr == 8'h48) return 32'(live_tracks);
     if (is_counter(addr)) return counts[addr];
+    if (is_link(addr)) return links[addr];
     if (model.exists(addr)) return model[addr];
     return 32'h0;
   endfunction
@@ -269,6 +306,7 @@ module apv_regs_tb
       model[addr] &= ~(data & mask);
     end else if (addr == 8'h28 && strb[0] && data[0]) begin
       foreach (counts[a]) counts[a] = 32'h0;
+      clear_links();
     end
   endtask
 
@@ -313,10 +351,14 @@ module apv_regs_tb
       stat.drop_late     = ($urandom_range(0, 9) == 0);
       stat.batch_done    = ($urandom_range(0, 9) == 0);
       live_tracks        = COUNT_W'($urandom);
+      link_perf_valid    = ($urandom_range(0, 15) == 0);
+      link_perf          = random_link();
       model_events(stat);
+      if (link_perf_valid) model_link(link_perf);
     end
     @(negedge clk);
     stat = '0;
+    link_perf_valid = 1'b0;
   endtask
 
   task automatic model_events(stat_evt_t value);
@@ -340,23 +382,26 @@ module apv_regs_tb
 
   // Write in one cycle with both channels, optionally with SOF or an event in that cycle
   task automatic write_in_one_cycle(logic [7:0] addr, logic [31:0] data, bit with_sof,
-                                    stat_evt_t event_value);
+                                    stat_evt_t event_value, bit with_link = 1'b0);
     cfg_t cfg_before;
     @(negedge clk);
     check(awready && wready, "write channels not ready for a single-cycle write");
-    awvalid    = 1'b1;
-    awaddr     = addr;
-    wvalid     = 1'b1;
-    wdata      = data;
-    wstrb      = 4'hF;
-    sof        = with_sof;
-    stat       = event_value;
-    cfg_before = cfg_next;
+    awvalid         = 1'b1;
+    awaddr          = addr;
+    wvalid          = 1'b1;
+    wdata           = data;
+    wstrb           = 4'hF;
+    sof             = with_sof;
+    stat            = event_value;
+    link_perf_valid = with_link;
+    link_perf       = random_link();
+    cfg_before      = cfg_next;
     @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    sof     = 1'b0;
-    stat    = '0;
+    awvalid         = 1'b0;
+    wvalid          = 1'b0;
+    sof             = 1'b0;
+    stat            = '0;
+    link_perf_valid = 1'b0;
     if (with_sof) begin
       check(cfg_before == model_cfg(), "o_cfg_next in the SOF cycle already held the write");
     end
@@ -517,14 +562,52 @@ module apv_regs_tb
     event_value = '0;
     event_value.frame = 1'b1;
     event_value.peaks = 2'd2;
-    write_in_one_cycle(8'h28, 32'h1, 1'b0, event_value);
+    write_in_one_cycle(8'h28, 32'h1, 1'b0, event_value, 1'b1);
     foreach (counts[a]) counts[a] = 32'h0;
+    clear_links();
     model[8'h20] = 32'h9;
     read_all();
     drive_events(20);
     write_reg(8'h28, 32'h0, 4'hF);
     write_reg(8'h28, 32'h1, 4'hE);
     drive_events(20);
+    read_all();
+
+    $display("apv_regs_tb: linking figures, maximum and clear");
+    for (int i = 0; i < 200; i++) begin
+      @(negedge clk);
+      link_perf_valid = ($urandom_range(0, 2) == 0);
+      link_perf = random_link();
+      if (link_perf_valid) model_link(link_perf);
+      @(negedge clk);
+      link_perf_valid = 1'b0;
+      if (i % 8 == 0) begin
+        for (int a = 8'h70; a <= 8'h84; a += 4) read_check(8'(a));
+      end
+      if (i % 50 == 49) write_reg(8'h28, 32'h1, 4'h1);
+    end
+    write_reg(8'h70, 32'hFFFF_FFFF, 4'hF);
+    write_reg(8'h84, 32'hFFFF_FFFF, 4'hF);
+    read_all();
+
+    $display("apv_regs_tb: a linking figure read in the cycle it changes");
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr = 8'h70;
+    link_perf_valid = 1'b1;
+    link_perf = random_link();
+    while (!arready) @(negedge clk);
+    @(negedge clk);
+    arvalid = 1'b0;
+    link_perf_valid = 1'b0;
+    rready = 1'b1;
+    while (!rvalid) @(negedge clk);
+    check(rdata == links[8'h70], $sformatf(
+          "LINK_CYCLES read in the update cycle returned %08h, expected %08h", rdata, links[8'h70]
+          ));
+    @(negedge clk);
+    rready = 1'b0;
+    model_link(link_perf);
     read_all();
 
     $display("apv_regs_tb: counter saturation");

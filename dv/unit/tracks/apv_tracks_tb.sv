@@ -22,6 +22,9 @@ module apv_tracks_tb
   slot_desc_t  [  SLOTS-1:0] desc;
   logic                      close_valid;
   logic        [ SLOT_W-1:0] close_slot;
+  logic                      stop_valid;
+  logic        [FRAME_W-1:0] stop_frame;
+  logic                      stop_empty;
   link_ctx_t                 ctx;
   logic                      search_abort;
   logic                      search_idle;
@@ -51,6 +54,8 @@ module apv_tracks_tb
   logic                      rec_tlast;
   stat_evt_t                 stat;
   logic        [COUNT_W-1:0] live_tracks;
+  logic                      link_perf_valid;
+  link_perf_t                link_perf;
 
   apv_tracks #(
       .MAX_WIDTH (W),
@@ -61,6 +66,9 @@ module apv_tracks_tb
       .i_desc            (desc),
       .i_close_valid     (close_valid),
       .i_close_slot      (close_slot),
+      .i_stop_valid      (stop_valid),
+      .i_stop_frame      (stop_frame),
+      .i_stop_empty      (stop_empty),
       .o_ctx             (ctx),
       .o_search_abort    (search_abort),
       .i_search_idle     (search_idle),
@@ -89,7 +97,9 @@ module apv_tracks_tb
       .o_rec_tdata       (rec_tdata),
       .o_rec_tlast       (rec_tlast),
       .o_stat            (stat),
-      .o_live_tracks     (live_tracks)
+      .o_live_tracks     (live_tracks),
+      .o_link_perf_valid (link_perf_valid),
+      .o_link_perf       (link_perf)
   );
 
   // Test settings
@@ -101,6 +111,7 @@ module apv_tracks_tb
   int          close_period;
   int          first_close;
   int          reset_at;
+  int          stop_mode;
   int unsigned rng_state;
   int          errors = 0;
   int          cycle = 0;
@@ -139,6 +150,20 @@ module apv_tracks_tb
   int    fr_fifo_drops[NF];
   int    fr_cap_drops [NF];
   link_t fr_link      [NF];
+  bit    stop_after   [NF];
+
+  // Last frame of the epoch that holds frame k, or NF + 2 when no stop follows it
+  function automatic int epoch_end(int k);
+    for (int f = k; f < NF; f++) begin
+      if (f >= 0 && stop_after[f]) return f;
+    end
+    return NF + 2;
+  endfunction
+
+  // Particles of frame f as a linking of frame k sees them
+  function automatic int seen_count(int k, int f);
+    return (f > epoch_end(k) || f >= NF) ? 0 : fr_count[f];
+  endfunction
 
   // Squared radius from a float field, from the Radii rule
   function automatic longint radius_sq(fp_t radius);
@@ -230,36 +255,35 @@ module apv_tracks_tb
   endtask
 
   // Ranked candidate list of one track, from the Track search rule
-  task automatic ranked_list(input int fk1, input int fk2, input longint px, input longint py,
-                             input longint vx, input longint vy, input link_t link,
+  task automatic ranked_list(input int fk1, input int n1, input int fk2, input int n2,
+                             input longint px, input longint py, input longint vx, input longint vy,
+                             input longint r1sq, input longint r2sq, input int max_cand,
                              output int count, output int part[4], output longint key[4]);
-    longint q1x, q1y, r1sq, r2sq, d, best, q2x, q2y;
+    longint q1x, q1y, d, best, q2x, q2y;
     int     cand  [4];
     longint cand_d[4];
     int     n;
-    r1sq = radius_sq(link.r1);
-    r2sq = radius_sq(link.r2);
     q1x = px + vx;
     q1y = py + vy;
-    n = 0;
+    n   = 0;
 
     // Keep the max_cand nearest by (dist2, index)
-    for (int i = 0; i < fr_count[fk1]; i++) begin
+    for (int i = 0; i < n1; i++) begin
       d = dist2(fr_x[fk1][i], fr_y[fk1][i], q1x, q1y);
       if (d <= r1sq) begin
         int pos;
         pos = n;
         while (pos > 0 && (cand_d[pos-1] > d || (cand_d[pos-1] == d && cand[pos-1] > i))) begin
-          if (pos < int'(link.max_cand)) begin
+          if (pos < max_cand) begin
             cand[pos]   = cand[pos-1];
             cand_d[pos] = cand_d[pos-1];
           end
           pos--;
         end
-        if (pos < int'(link.max_cand)) begin
+        if (pos < max_cand) begin
           cand[pos]   = i;
           cand_d[pos] = d;
-          if (n < int'(link.max_cand)) n++;
+          if (n < max_cand) n++;
         end
       end
     end
@@ -269,7 +293,7 @@ module apv_tracks_tb
       q2x  = 3 * fr_x[fk1][cand[c]] - 2 * px - vx;
       q2y  = 3 * fr_y[fk1][cand[c]] - 2 * py - vy;
       best = -1;
-      for (int j = 0; j < fr_count[fk2]; j++) begin
+      for (int j = 0; j < n2; j++) begin
         d = dist2(fr_x[fk2][j], fr_y[fk2][j], q2x, q2y);
         if (d <= r2sq && (best < 0 || d < best)) best = d;
       end
@@ -297,16 +321,15 @@ module apv_tracks_tb
 
   // Linked bits as the store holds them and as the model tracks them
   bit ps_linked[SLOTS][MAXP];
-  bit m_linked[NF][MAXP];
+  bit m_linked [ NF+2][MAXP];
 
   // Nearest frame-k orphan whose continuation finds a frame-(k+2) particle
-  function automatic int nearest_orphan(input int fk, input int fk2, input longint cx,
-                                        input longint cy, input link_t link, input bit from_store);
-    longint rbsq, r2sq, d, best_d, ex, ey;
+  function automatic int nearest_orphan(input int fk, input int fk2, input int n2, input longint cx,
+                                        input longint cy, input longint rbsq, input longint r2sq,
+                                        input bit from_store);
+    longint d, best_d, ex, ey;
     int best;
     bit orphan, hit;
-    rbsq   = radius_sq(link.rb);
-    r2sq   = radius_sq(link.r2);
     best   = -1;
     best_d = 0;
     for (int o = 0; o < fr_count[fk]; o++) begin
@@ -316,7 +339,7 @@ module apv_tracks_tb
         ex  = 2 * cx - fr_x[fk][o];
         ey  = 2 * cy - fr_y[fk][o];
         hit = 0;
-        for (int j = 0; j < fr_count[fk2]; j++) begin
+        for (int j = 0; j < n2; j++) begin
           if (dist2(fr_x[fk2][j], fr_y[fk2][j], ex, ey) <= r2sq) hit = 1;
         end
         if (hit) begin
@@ -377,9 +400,13 @@ module apv_tracks_tb
     bit outcome [MT];
     bit stopped;
     int n_trk, n_new, n_end, unlinked, sweep_end;
+    int n1, n2, last;
     fk1   = k + 1;
     fk2   = k + 2;
-    link  = fr_link[fk2];
+    last  = epoch_end(k);
+    n1    = seen_count(k, fk1);
+    n2    = seen_count(k, fk2);
+    link  = fr_link[(fk2 < last) ? fk2 : last];
     n_trk = 0;
     n_new = 0;
     n_end = 0;
@@ -389,7 +416,8 @@ module apv_tracks_tb
       if (m_valid[t]) begin
         int p[4];
         longint kk[4];
-        ranked_list(fk1, fk2, m_px[t], m_py[t], m_vx[t], m_vy[t], link, count, p, kk);
+        ranked_list(fk1, n1, fk2, n2, m_px[t], m_py[t], m_vx[t], m_vy[t], radius_sq(link.r1),
+                    radius_sq(link.r2), int'(link.max_cand), count, p, kk);
         list_n[t] = count;
         for (int c = 0; c < 4; c++) begin
           list_p[t][c] = p[c];
@@ -458,7 +486,7 @@ module apv_tracks_tb
     stopped = (cut_kind == CUT_SWEEP);
     for (int by = 0; by < (H + 15) / 16; by++) begin
       for (int bx = 0; bx < (W + 15) / 16; bx++) begin
-        for (int c = fr_count[fk1] - 1; c >= 0; c--) begin
+        for (int c = n1 - 1; c >= 0; c--) begin
           if (cut_kind == CUT_WALK && n_trk >= cut_value) stopped = 1;
           if (!stopped && (fr_x[fk1][c] >> 9) == bx && (fr_y[fk1][c] >> 9) == by) begin
             int flags_c;
@@ -481,7 +509,8 @@ module apv_tracks_tb
               m_linked[fk1][c] = 1;
             end else begin
               int o;
-              o = nearest_orphan(k, fk2, fr_x[fk1][c], fr_y[fk1][c], link, 0);
+              o = nearest_orphan(k, fk2, n2, fr_x[fk1][c], fr_y[fk1][c], radius_sq(link.rb),
+                                 radius_sq(link.r2), 0);
               if (o >= 0) begin
                 int t;
                 if (m_free.size() > 0) begin
@@ -542,6 +571,19 @@ module apv_tracks_tb
       end
     end
 
+    // End every track that is left after the last linking of an epoch
+    if (k == last) begin
+      for (int t = 0; t < MT; t++) begin
+        if (m_valid[t]) begin
+          expected.push_back(make_record(
+                             3, 3, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
+          n_end++;
+          m_valid[t] = 0;
+          m_free.push_back(t);
+        end
+      end
+    end
+
     // Close the batch
     unlinked = 0;
     for (int o = 0; o < fr_count[k]; o++) begin
@@ -551,12 +593,14 @@ module apv_tracks_tb
                        4'd4,
                        4'(eob_flags),
                        24'(fk1),
-                       16'(sat16(fr_fifo_drops[fk1] + fr_cap_drops[fk1])),
+                       16'((fk1 < NF && fk1 <= last) ? sat16(
+                           fr_fifo_drops[fk1] + fr_cap_drops[fk1]
+                       ) : 0),
                        16'(unlinked),
                        16'(n_trk),
                        16'(n_new),
                        16'(n_end),
-                       16'(fr_count[fk1])
+                       16'(n1)
                        });
   endtask
 
@@ -619,9 +663,30 @@ module apv_tracks_tb
   int late_cut_sweep = 0;
   int late_cut_walk = 0;
 
+  link_perf_t perf_queue[$];
+  int perf_checked = 0;
+
   task automatic check_batch(int k, int flags);
     int n_trk_actual;
+    int live_at_start;
     bit found;
+    live_at_start = 0;
+    for (int t = 0; t < MT; t++) live_at_start += int'(m_valid[t]);
+    if (perf_queue.size() == 0) begin
+      fail($sformatf("batch %0d arrived without its linking time", k));
+    end else begin
+      link_perf_t perf;
+      perf = perf_queue.pop_front();
+      if (int'(perf.tracks) != live_at_start) begin
+        fail($sformatf(
+             "batch %0d: linking started with %0d tracks, the model had %0d",
+             k,
+             perf.tracks,
+             live_at_start
+             ));
+      end
+      perf_checked++;
+    end
     model_save(k);
     model_restore(k);
     model_link(k, CUT_NONE, 0, flags);
@@ -667,6 +732,12 @@ module apv_tracks_tb
   int close_timer = 0;
   bit eob_seen[NF];
   int flight_op;
+  int stop_timer = 0;
+  int stop_waiting = -1;
+  int empty_stop_timer = 0;
+  int stops_sent = 0;
+  int stops_in_linking = 0;
+  int empty_stops_sent = 0;
   int flight_slot;
   int flight_addr;
 
@@ -713,7 +784,12 @@ module apv_tracks_tb
       close_valid  <= 1'b0;
       ps_req_ready <= 1'b0;
       ps_rsp_valid <= 1'b0;
+      stop_valid   <= 1'b0;
+      stop_frame   <= '0;
+      stop_empty   <= 1'b0;
       flight_op = -1;
+      stop_waiting = -1;
+      empty_stop_timer = (stop_mode != 0) ? rand_range(1, 20) : 0;
       for (int s = 0; s < SLOTS; s++) begin
         desc[s] <= '0;
         slot_frame[s] = 0;
@@ -740,6 +816,10 @@ module apv_tracks_tb
         if (desc[ps_req.slot].state != SLOT_CLOSED) begin
           fail($sformatf("store access to slot %0d that is not closed", ps_req.slot));
         end
+        if (ctx.empty_k1 && ps_req.slot == ctx.slot_k1) begin
+          fail($sformatf("store access to slot %0d, which holds no frame of this epoch", ps_req.slot
+               ));
+        end
         if (ps_req.op == PS_SET) begin
           if (int'(ps_req.addr) >= fr_count[f]) fail("linked bit set beyond the count");
           else ps_linked[ps_req.slot][ps_req.addr] = 1'b1;
@@ -751,10 +831,36 @@ module apv_tracks_tb
       end
       ps_req_ready <= chance(store_ready_pct);
 
+      // Send the stop of an epoch after the close of its last frame
+      stop_valid   <= 1'b0;
+      stop_empty   <= 1'b0;
+      if (stop_waiting >= 0) begin
+        if (stop_timer > 0) begin
+          stop_timer--;
+        end else begin
+          stop_valid <= 1'b1;
+          stop_frame <= FRAME_W'(stop_waiting);
+          stops_sent++;
+          if (dut.phase != apv_tracks_pkg::PHASE_NONE) stops_in_linking++;
+          stop_waiting = -1;
+          if (stop_mode == 2) close_timer = rand_range(0, 3);
+          if (chance(50)) empty_stop_timer = rand_range(1, 30);
+        end
+      end else if (empty_stop_timer > 0) begin
+        // An epoch that stored no frame ends with an empty stop, which changes nothing
+        empty_stop_timer--;
+        if (empty_stop_timer == 0) begin
+          stop_valid <= 1'b1;
+          stop_empty <= 1'b1;
+          stop_frame <= FRAME_W'(rand32());
+          empty_stops_sent++;
+        end
+      end
+
       // Close frames, in normal mode only once the linking three back has ended
-      close_valid  <= 1'b0;
+      close_valid <= 1'b0;
       if (close_timer > 0) close_timer--;
-      if (closed_frames < NF && close_timer == 0 &&
+      if (closed_frames < NF && close_timer == 0 && stop_waiting < 0 &&
           (deadline_mode || closed_frames < 3 || eob_seen[closed_frames-3])) begin
         int f, s;
         f = closed_frames;
@@ -767,6 +873,10 @@ module apv_tracks_tb
         close_slot <= SLOT_W'(s);
         closed_frames++;
         close_timer = deadline_mode ? close_period : rand_range(0, 300);
+        if (stop_after[f]) begin
+          stop_waiting = f;
+          stop_timer   = (stop_mode == 2) ? 0 : rand_range(0, 400);
+        end
 
         // Reopen the next slot for the following frame
         if (f + 1 < NF) begin
@@ -919,9 +1029,13 @@ module apv_tracks_tb
               claim_t c;
               int n, p[4];
               longint kk[4];
-              ranked_list(slot_frame[ctx.slot_k1], slot_frame[ctx.slot_k2], longint'(j.px),
-                          longint'(j.py), longint'(j.vx), longint'(j.vy), desc[ctx.slot_k2].link, n,
-                          p, kk);
+              // Honour the empty frames of an ended epoch as the search unit does
+              if (ctx.empty_k1) fail("track job for an empty frame k+1");
+              ranked_list(
+                  slot_frame[ctx.slot_k1], ctx.empty_k1 ? 0 : fr_count[slot_frame[ctx.slot_k1]],
+                  slot_frame[ctx.slot_k2], ctx.empty_k2 ? 0 : fr_count[slot_frame[ctx.slot_k2]],
+                  longint'(j.px), longint'(j.py), longint'(j.vx), longint'(j.vy),
+                  longint'(ctx.r1_sq), longint'(ctx.r2_sq), int'(ctx.max_cand), n, p, kk);
               c = '0;
               c.track = j.track;
               c.round = j.round;
@@ -940,9 +1054,11 @@ module apv_tracks_tb
               o = nearest_orphan(
                 fk,
                 slot_frame[ctx.slot_k2],
+                ctx.empty_k2 ? 0 : fr_count[slot_frame[ctx.slot_k2]],
                 longint'(j.px),
                 longint'(j.py),
-                desc[ctx.slot_k2].link,
+                longint'(ctx.rb_sq),
+                longint'(ctx.r2_sq),
                 1
               );
               b = '0;
@@ -980,7 +1096,7 @@ module apv_tracks_tb
   logic [63:0] first_beat;
   bit          have_first = 0;
   int          got_batches = 0;
-  int n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0;
+  int n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0, n_stop = 0;
   int batch_trk = 0, batch_new = 0, batch_end = 0;
   int            batch_phase = 0;
   int            frame_trk       [NF + 2];
@@ -993,6 +1109,13 @@ module apv_tracks_tb
   int stat_born = 0, stat_ended = 0, stat_late = 0, stat_unlinked = 0, stat_drop_late = 0;
   int stat_table = 0, stat_batches = 0, rejobs = 0;
   int cycles_claim = 0, cycles_sweep = 0, cycles_walk = 0;
+  int run_cycles = 0, run_claim = 0, run_sweep = 0, run_walk = 0;
+  bit closing;
+
+  // Sequencer states that close a batch
+  localparam int SEQ_STATE_ACCOUNT = 8;
+  localparam int SEQ_STATE_EOB = 9;
+  localparam int SEQ_STATE_STOP = 11;
   int late_link_drops = 0;
 
   // Check the ID bookkeeping of one record
@@ -1026,7 +1149,10 @@ module apv_tracks_tb
     case (kind)
       3: begin
         if (flags == 1 && batch_phase > 0) fail("END lost after the walk records");
+        if (flags == 2 && batch_phase > 2) fail("END late after an END stop");
         if (flags == 2) batch_phase = 2;
+        if (flags == 3) batch_phase = 3;
+        if (flags == 3) n_stop++;
         if (flags == 2) n_late++;
         n_end++;
         batch_end++;
@@ -1071,7 +1197,7 @@ module apv_tracks_tb
              batch_end
              ));
       end
-      if (frame >= NF || stored != fr_count[frame]) fail("EOB particle count");
+      if (stored != seen_count(frame - 1, frame)) fail("EOB particle count");
       if (fk >= 0 && fk < NF) begin
         frame_drops[fk] += link_drops;
         if (flags[0]) late_link_drops += link_drops;
@@ -1089,7 +1215,9 @@ module apv_tracks_tb
       if (flags[0]) n_eob_late++;
       if (fk != got_batches)
         fail($sformatf("batch %0d arrived where batch %0d was due", fk, got_batches));
-      if (deadline_mode == 0 && flags != 0) fail("late batch in normal mode");
+      if (deadline_mode == 0 && flags[1:0] != 0) fail("late batch in normal mode");
+      if (flags[2] != (fk == epoch_end(fk)))
+        fail($sformatf("batch %0d stop flag %0d", fk, flags[2]));
       check_batch(fk, flags);
       actual.delete();
       if (fk >= 0 && fk < NF) eob_seen[fk] = 1;
@@ -1143,13 +1271,53 @@ module apv_tracks_tb
         apv_tracks_pkg::PHASE_WALK: cycles_walk++;
         default: ;
       endcase
+
+      // Time each linking from the phase it is in, and compare at its EOB. The engine keeps
+      // its phase while the stop pass runs and the batch closes, and those cycles count only
+      // in the total.
+      closing = int'(dut.u_seq.state_r) inside {SEQ_STATE_ACCOUNT, SEQ_STATE_EOB, SEQ_STATE_STOP};
+      if (dut.phase == apv_tracks_pkg::PHASE_NONE) begin
+        {run_cycles, run_claim, run_sweep, run_walk} = '0;
+      end else begin
+        run_cycles++;
+        run_claim += int'(dut.phase == apv_tracks_pkg::PHASE_CLAIM && !closing);
+        run_sweep += int'(dut.phase == apv_tracks_pkg::PHASE_SWEEP && !closing);
+        run_walk += int'(dut.phase == apv_tracks_pkg::PHASE_WALK && !closing);
+      end
+      if (link_perf_valid) begin
+        perf_queue.push_back(link_perf);
+        if (!dut.eob_push) fail("linking time without an EOB entering the output FIFO");
+        if (int'(link_perf.cycles) != run_cycles) begin
+          fail($sformatf("linking took %0d cycles, reported %0d", run_cycles, link_perf.cycles));
+        end
+        if (longint'(link_perf.search) + longint'(link_perf.coast) + longint'(link_perf.update)
+            > longint'(link_perf.cycles)) begin
+          fail("linking phase cycles add up to more than the linking");
+        end
+        if (!dut.u_seq.late_r && (int'(link_perf.search) != run_claim ||
+            int'(link_perf.coast) != run_sweep || int'(link_perf.update) != run_walk)) begin
+          fail($sformatf(
+               "phase cycles %0d %0d %0d, reported %0d %0d %0d",
+               run_claim,
+               run_sweep,
+               run_walk,
+               link_perf.search,
+               link_perf.coast,
+               link_perf.update
+               ));
+        end
+      end
+      if (dut.eob_push && !link_perf_valid)
+        fail("EOB entered the output FIFO without a linking time");
     end
   end
 
   // Start the model and the checks afresh
   task automatic prepare_pass();
-    for (int f = 0; f < NF; f++) begin
+    for (int f = 0; f < NF + 2; f++) begin
       for (int i = 0; i < MAXP; i++) m_linked[f][i] = 0;
+    end
+    for (int f = 0; f < NF; f++) begin
       frame_trk[f] = 0;
       frame_new[f] = 0;
       frame_drops[f] = 0;
@@ -1165,14 +1333,17 @@ module apv_tracks_tb
     actual.delete();
     live_ids_valid = '0;
     got_batches = 0;
-    {n_trk, n_new, n_end, n_late, n_eob_late} = '0;
+    {n_trk, n_new, n_end, n_late, n_eob_late, n_stop} = '0;
     {batch_trk, batch_new, batch_end, batch_phase} = '0;
     {stat_born, stat_ended, stat_late, stat_unlinked, stat_drop_late, stat_table, stat_batches} = '0;
     late_link_drops = 0;
+    perf_queue.delete();
+    perf_checked = 0;
   endtask
 
   initial begin
     int drops_total;
+    int batches_due;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("deadline=%d", deadline_mode)) deadline_mode = 0;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101 + 17);
@@ -1183,9 +1354,24 @@ module apv_tracks_tb
     close_period = rand_range(40, 600);
     first_close  = rand_range(0, 30);
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-    $display("apv_tracks_tb seed %0d, deadline mode %0d, %0d particles, host ready %0d%%", seed,
-             deadline_mode, particles, host_ready_pct);
+    if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
+    $display(
+        "apv_tracks_tb seed %0d, deadline mode %0d, stop mode %0d, %0d particles, host ready %0d%%",
+        seed, deadline_mode, stop_mode, particles, host_ready_pct);
     make_scene();
+
+    // Epochs of one, two and many frames, and a stop after the last frame
+    for (int f = 0; f < NF; f++) stop_after[f] = 0;
+    if (stop_mode != 0) begin
+      stop_after[0] = 1;
+      stop_after[2] = 1;
+      stop_after[rand_range(6, NF-3)] = 1;
+      stop_after[NF-1] = 1;
+      $write("epochs end after frames");
+      for (int f = 0; f < NF; f++) if (stop_after[f]) $write(" %0d", f);
+      $display("");
+    end
+    batches_due = (stop_mode != 0) ? NF : NF - 2;
 
     // Run part of the scene and reset in mid-traffic
     if (reset_at > 0) begin
@@ -1203,10 +1389,15 @@ module apv_tracks_tb
     prepare_pass();
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
-    while (got_batches < NF - 2 && cycle < CYCLE_LIMIT) @(posedge i_clk);
+    while (got_batches < batches_due && cycle < CYCLE_LIMIT) @(posedge i_clk);
     repeat (3000) @(posedge i_clk);
-    if (got_batches < NF - 2)
-      fail($sformatf("only %0d of %0d batches arrived", got_batches, NF - 2));
+    if (got_batches != batches_due)
+      fail($sformatf("%0d of %0d batches arrived", got_batches, batches_due));
+    if (stop_mode != 0) begin
+      $display("stops: %0d sent, %0d while a linking ran, %0d empty, %0d END stop records",
+               stops_sent, stops_in_linking, empty_stops_sent, n_stop);
+      if (live_tracks != 0) fail($sformatf("%0d live tracks after the final stop", live_tracks));
+    end
     if (actual.size() != 0) fail($sformatf("%0d records after the last EOB", actual.size()));
 
     // Compare the event pulses with the records
@@ -1227,6 +1418,7 @@ module apv_tracks_tb
            ));
     end
     if (stat_batches != got_batches) fail("batch done pulses differ from EOB records");
+    if (perf_checked != got_batches) fail("linking times differ from EOB records");
     if (int'(live_tracks) != $countones(live_ids_valid)) begin
       fail($sformatf(
            "live tracks %0d, records leave %0d live", live_tracks, $countones(live_ids_valid)));
