@@ -243,6 +243,8 @@ package apv_pkg;
     logic [DIST_W-1:0]       r2_sq;
     logic [BIRTH_DIST_W-1:0] rb_sq;
     logic [2:0]              max_cand;
+    logic                    empty_k1;
+    logic                    empty_k2;
   } link_ctx_t;
 
   // Cycle counts of one finished linking

@@ -49,6 +49,9 @@ module apv_search
   logic   [BIRTH_DIST_W-1:0] rb_sq_r;
   logic   [       DIM_W-1:0] width_r;
   logic   [       DIM_W-1:0] height_r;
+  logic   [             2:0] max_cand_r;
+  logic   [CAND_COUNT_W-1:0] track_cap_r;
+  logic   [CAND_COUNT_W-1:0] track_cap;
   logic   [      BINX_W-1:0] bins_x_last_r;
   logic   [      BINY_W-1:0] bins_y_last_r;
   logic   [    BINS_X_W-1:0] bins_x;
@@ -86,10 +89,10 @@ module apv_search
   logic                      birth_pick_valid;
   logic                      birth_pick;
 
-  // Recompute the radii whenever the context moves
+  // Recompute the radii, bin limits and candidate cap whenever the context changes
   assign ctx_changed = !primed_r || (i_ctx.r1_sq != r1_sq_r) || (i_ctx.r2_sq != r2_sq_r)
                     || (i_ctx.rb_sq != rb_sq_r) || (i_ctx.width != width_r)
-                    || (i_ctx.height != height_r);
+                    || (i_ctx.height != height_r) || (i_ctx.max_cand != max_cand_r);
 
   apv_search_isqrt #(
       .VALUE_W(DIST_W)
@@ -142,6 +145,17 @@ module apv_search
     end
   end
 
+  // Clamp max_cand into 1 to 4
+  always_comb begin
+    if (i_ctx.max_cand == 3'd0) begin
+      track_cap = CAND_COUNT_W'(1);
+    end else if (i_ctx.max_cand > 3'(CAND_N)) begin
+      track_cap = CAND_COUNT_W'(CAND_N);
+    end else begin
+      track_cap = CAND_COUNT_W'(i_ctx.max_cand);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       primed_r <= 1'b0;
@@ -157,6 +171,8 @@ module apv_search
       rb_sq_r       <= i_ctx.rb_sq;
       width_r       <= i_ctx.width;
       height_r      <= i_ctx.height;
+      max_cand_r    <= i_ctx.max_cand;
+      track_cap_r   <= track_cap;
       bins_x_last_r <= BINX_W'(bins_x - 1'b1);
       bins_y_last_r <= BINY_W'(bins_y - 1'b1);
     end
@@ -200,6 +216,7 @@ module apv_search
         .i_radius_birth(radius_birth),
         .i_bins_x_last (bins_x_last_r),
         .i_bins_y_last (bins_y_last_r),
+        .i_track_cap   (track_cap_r),
         .i_abort       (i_abort),
         .o_idle        (lane_idle[lane]),
         .i_job_valid   (lane_job_valid[lane]),

@@ -10,14 +10,15 @@ module apv_search_lane
     input logic i_rst_n,
 
     // Linking context and derived radii
-    input  link_ctx_t                i_ctx,
-    input  logic      [RADIUS_W-1:0] i_radius1,
-    input  logic      [RADIUS_W-1:0] i_radius2,
-    input  logic      [RADIUS_W-1:0] i_radius_birth,
-    input  logic      [  BINX_W-1:0] i_bins_x_last,
-    input  logic      [  BINY_W-1:0] i_bins_y_last,
-    input  logic                     i_abort,
-    output logic                     o_idle,
+    input  link_ctx_t                    i_ctx,
+    input  logic      [    RADIUS_W-1:0] i_radius1,
+    input  logic      [    RADIUS_W-1:0] i_radius2,
+    input  logic      [    RADIUS_W-1:0] i_radius_birth,
+    input  logic      [      BINX_W-1:0] i_bins_x_last,
+    input  logic      [      BINY_W-1:0] i_bins_y_last,
+    input  logic      [CAND_COUNT_W-1:0] i_track_cap,
+    input  logic                         i_abort,
+    output logic                         o_idle,
 
     // Jobs
     input  logic i_job_valid,
@@ -63,6 +64,7 @@ module apv_search_lane
   logic        [        INDEX_W-1:0] pick_index;
   logic                              pick_valid_r;
   logic        [        INDEX_W-1:0] pick_index_r;
+  ctx_t                              pick_ctx_r;
   logic                              finish_valid;
   logic        [        INDEX_W-1:0] finish_index;
   logic                              issue_take;
@@ -83,9 +85,8 @@ module apv_search_lane
   sample_t                           sample;
   logic signed [            Q_W-1:0] sample_qx;
   logic signed [            Q_W-1:0] sample_qy;
-  logic                              dist_valid;
-  sample_t                           dist_sample;
-  logic        [        DIST2_W-1:0] dist2;
+  logic                              update_valid;
+  update_t                           update;
   logic        [       CONTEXTS-1:0] busy;
   logic                              ahead_valid;
   logic        [          CTX_W-1:0] ahead_ctx;
@@ -93,7 +94,7 @@ module apv_search_lane
   logic        [        INDEX_W-1:0] ahead_index;
   keys_t                             dist_keys_r;
 
-  // Frame number and geometry are handled above the lanes
+  // Frame number, geometry and max_cand are used above the lanes
   logic                              unused_ctx;
 
   // Ranking
@@ -101,7 +102,7 @@ module apv_search_lane
   result_t                           result;
   logic                              rank_empty;
 
-  assign unused_ctx = ^{i_ctx.frame_k, i_ctx.width, i_ctx.height};
+  assign unused_ctx = ^i_ctx;
 
   // Find free, requesting, computing and finished contexts
   always_comb begin
@@ -170,8 +171,13 @@ module apv_search_lane
     end
   end
 
+  // Copy the picked context into a register for the step to read. Nothing else writes a
+  // context while it waits for an arithmetic step.
   always_ff @(posedge i_clk) begin
     pick_index_r <= pick_index;
+    if (pick_valid) begin
+      pick_ctx_r <= ctx_r[pick_index];
+    end
   end
 
   assign compute_valid = pick_valid_r && compute_request[pick_index_r];
@@ -209,7 +215,7 @@ module apv_search_lane
     end
   end
 
-  // Register the request, so the store sees it straight from a flop
+  // Send the request from a register, away from the arbiter
   assign request_sent = request_valid_r && i_ps_req_ready;
   assign issue_take   = issue_valid && (!request_valid_r || i_ps_req_ready) && !i_abort;
 
@@ -283,20 +289,24 @@ module apv_search_lane
   apv_search_dist #(
       .CONTEXTS(CONTEXTS)
   ) u_dist (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_abort),
-      .i_valid      (sample_valid),
-      .i_sample     (sample),
-      .i_qx         (sample_qx),
-      .i_qy         (sample_qy),
-      .o_valid      (dist_valid),
-      .o_sample     (dist_sample),
-      .o_dist2      (dist2),
-      .o_busy       (busy),
-      .o_ahead_valid(ahead_valid),
-      .o_ahead_ctx  (ahead_ctx),
-      .o_ahead_sel  (ahead_sel)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_abort),
+      .i_r1_sq       (i_ctx.r1_sq),
+      .i_r2_sq       (i_ctx.r2_sq),
+      .i_rb_sq       (i_ctx.rb_sq),
+      .i_track_cap   (i_track_cap),
+      .i_valid       (sample_valid),
+      .i_sample      (sample),
+      .i_qx          (sample_qx),
+      .i_qy          (sample_qy),
+      .o_ahead_valid (ahead_valid),
+      .o_ahead_ctx   (ahead_ctx),
+      .o_ahead_sel   (ahead_sel),
+      .i_keys        (dist_keys_r),
+      .o_update_valid(update_valid),
+      .o_update      (update),
+      .o_busy        (busy)
   );
 
   // Read the candidate keys of the next update from a register. A context issues at most one
@@ -353,15 +363,13 @@ module apv_search_lane
   apv_search_step #(
       .CONTEXTS(CONTEXTS)
   ) u_step (
-      .i_r1_sq        (i_ctx.r1_sq),
-      .i_r2_sq        (i_ctx.r2_sq),
-      .i_rb_sq        (i_ctx.rb_sq),
-      .i_max_cand     (i_ctx.max_cand),
       .i_radius1      (i_radius1),
       .i_radius2      (i_radius2),
       .i_radius_birth (i_radius_birth),
       .i_bins_x_last  (i_bins_x_last),
       .i_bins_y_last  (i_bins_y_last),
+      .i_empty_k1     (i_ctx.empty_k1),
+      .i_empty_k2     (i_ctx.empty_k2),
       .i_abort        (i_abort),
       .i_ctx_r        (ctx_r),
       .i_accept       (accept),
@@ -375,10 +383,9 @@ module apv_search_lane
       .i_ps_rsp       (i_ps_rsp),
       .i_compute_valid(compute_valid),
       .i_compute_index(compute_index),
-      .i_dist_valid   (dist_valid),
-      .i_dist_sample  (dist_sample),
-      .i_dist2        (dist2),
-      .i_dist_keys    (dist_keys_r),
+      .i_compute_ctx  (pick_ctx_r),
+      .i_update_valid (update_valid),
+      .i_update       (update),
       .i_finish_take  (finish_take),
       .i_finish_index (finish_index),
       .o_ctx_nxt      (ctx_nxt)

@@ -104,6 +104,18 @@ package apv_search_pkg;
     logic [DIST_W-1:0]                   cost;
   } keys_t;
 
+  // Decided change to one candidate list
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [CAND_SEL_W-1:0]   sel;
+    logic                    insert;
+    logic [CAND_SEL_W-1:0]   position;
+    logic [CAND_COUNT_W-1:0] count;
+    cand_t                   fresh;
+    logic                    match;
+    logic [DIST_W-1:0]       cost;
+  } update_t;
+
   // Record read back during a walk, on its way to the distance pipeline
   typedef struct packed {
     logic [CTX_W-1:0]      ctx;

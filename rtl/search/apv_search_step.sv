@@ -7,17 +7,15 @@ module apv_search_step
     parameter int unsigned CONTEXTS = SEARCH_CONTEXTS,
     parameter int unsigned INDEX_W  = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
-    input logic [      DIST_W-1:0] i_r1_sq,
-    input logic [      DIST_W-1:0] i_r2_sq,
-    input logic [BIRTH_DIST_W-1:0] i_rb_sq,
-    input logic [             2:0] i_max_cand,
-    input logic [    RADIUS_W-1:0] i_radius1,
-    input logic [    RADIUS_W-1:0] i_radius2,
-    input logic [    RADIUS_W-1:0] i_radius_birth,
-    input logic [      BINX_W-1:0] i_bins_x_last,
-    input logic [      BINY_W-1:0] i_bins_y_last,
-    input logic                    i_abort,
-    input ctx_t                    i_ctx_r       [CONTEXTS],
+    input logic [RADIUS_W-1:0] i_radius1,
+    input logic [RADIUS_W-1:0] i_radius2,
+    input logic [RADIUS_W-1:0] i_radius_birth,
+    input logic [  BINX_W-1:0] i_bins_x_last,
+    input logic [  BINY_W-1:0] i_bins_y_last,
+    input logic                i_empty_k1,
+    input logic                i_empty_k2,
+    input logic                i_abort,
+    input ctx_t                i_ctx_r       [CONTEXTS],
 
     // New job
     input logic               i_accept,
@@ -37,12 +35,11 @@ module apv_search_step
     // Shared arithmetic step
     input logic               i_compute_valid,
     input logic [INDEX_W-1:0] i_compute_index,
+    input ctx_t               i_compute_ctx,
 
-    // Distance result
-    input logic                  i_dist_valid,
-    input sample_t               i_dist_sample,
-    input logic    [DIST2_W-1:0] i_dist2,
-    input keys_t                 i_dist_keys,
+    // Candidate list change
+    input logic    i_update_valid,
+    input update_t i_update,
 
     // Result taken by ranking
     input logic               i_finish_take,
@@ -51,26 +48,13 @@ module apv_search_step
     output ctx_t o_ctx_nxt[CONTEXTS]
 );
 
-  localparam int unsigned ORDER_W = BIRTH_DIST_W + PART_W;
   localparam int unsigned BIN_PAD_X = BIN_COORD_W - BINX_W;
   localparam int unsigned BIN_PAD_Y = BIN_COORD_W - BINY_W;
 
-  logic [CAND_COUNT_W-1:0] track_cap;
-  logic                    unused_particle;
+  logic unused_particle;
 
   // Births find their particle by position and never use its index
   assign unused_particle = ^i_job.particle;
-
-  // Clamp max_cand into 1 to 4
-  always_comb begin
-    if (i_max_cand == 3'd0) begin
-      track_cap = CAND_COUNT_W'(1);
-    end else if (i_max_cand > 3'(CAND_N)) begin
-      track_cap = CAND_COUNT_W'(CAND_N);
-    end else begin
-      track_cap = CAND_COUNT_W'(i_max_cand);
-    end
-  end
 
   // Give up on the current birth candidate and move to the next one
   function automatic ctx_t next_candidate(input ctx_t owner);
@@ -160,13 +144,7 @@ module apv_search_step
     ctx_t owner;
     ctx_t updated;
     logic stop;
-    logic [BIRTH_DIST_W-1:0] limit;
-    logic [CAND_COUNT_W-1:0] cap;
-    logic [ORDER_W-1:0] order;
-    logic [CAND_COUNT_W-1:0] position;
-    logic in_range;
     logic [RADIUS_W-1:0] radius;
-    cand_t fresh;
     cand_t [CAND_N-1:0] shifted;
     logic [POS_W-1:0] chosen_x;
     logic [POS_W-1:0] chosen_y;
@@ -175,13 +153,7 @@ module apv_search_step
     owner          = '0;
     updated        = '0;
     stop           = 1'b0;
-    limit          = '0;
-    cap            = '0;
-    order          = '0;
-    position       = '0;
-    in_range       = 1'b0;
     radius         = '0;
-    fresh          = '0;
     shifted        = '0;
     chosen_x       = '0;
     chosen_y       = '0;
@@ -225,7 +197,7 @@ module apv_search_step
     if (i_response_live) begin
       owner = i_ctx_r[i_response_ctx];
       updated = owner;
-      // A birth continuation needs one hit only, so its walk ends at the first
+      // End a birth continuation walk at its first hit, one is enough
       stop    = (owner.kind == JOB_BIRTH) && (owner.phase == PHASE_COST)
              && owner.cand[owner.sel].matched;
       unique case (i_response_op)
@@ -258,61 +230,28 @@ module apv_search_step
       o_ctx_nxt[i_response_ctx].by    = updated.by;
     end
 
-    // Keep the nearest candidates, or the best continuation
-    if (i_dist_valid) begin
-      shifted = i_ctx_r[i_dist_sample.ctx[INDEX_W-1:0]].cand;
-      if (i_dist_sample.phase == PHASE_COLLECT) begin
-        if (i_dist_sample.kind == JOB_TRACK) begin
-          limit = BIRTH_DIST_W'(i_r1_sq);
-          cap   = track_cap;
-        end else begin
-          limit = i_rb_sq;
-          cap   = CAND_COUNT_W'(CAND_N);
+    // Insert a candidate, or keep a better continuation
+    if (i_update_valid) begin
+      shifted = i_ctx_r[i_update.ctx[INDEX_W-1:0]].cand;
+      for (int slot = CAND_N - 1; slot >= 1; slot--) begin
+        if (slot > int'(i_update.position)) begin
+          shifted[slot] = shifted[slot-1];
         end
-        in_range       = (i_dist2 <= DIST2_W'(limit));
-        order          = {i_dist2[BIRTH_DIST_W-1:0], i_dist_sample.index};
-        fresh          = '0;
-        fresh.distance = i_dist2[BIRTH_DIST_W-1:0];
-        fresh.index    = i_dist_sample.index;
-        fresh.x        = i_dist_sample.x;
-        fresh.y        = i_dist_sample.y;
-        fresh.amp      = i_dist_sample.amp;
-        fresh.sat      = i_dist_sample.sat;
-        fresh.fallback = i_dist_sample.fallback;
-        if (i_dist_keys.floor_valid && order <= {i_dist_keys.floor_dist, i_dist_keys.floor_index}) begin
-          in_range = 1'b0;
-        end
-        position = CAND_COUNT_W'(CAND_N);
-        for (int slot = CAND_N - 1; slot >= 0; slot--) begin
-          if (CAND_COUNT_W'(slot) >= i_dist_keys.count
-              || order < {i_dist_keys.distance[slot], i_dist_keys.index[slot]}) begin
-            position = CAND_COUNT_W'(slot);
-          end
-        end
-        if (in_range && position < cap) begin
-          for (int slot = CAND_N - 1; slot >= 1; slot--) begin
-            if (CAND_COUNT_W'(slot) > position) begin
-              shifted[slot] = shifted[slot-1];
-            end
-          end
-          shifted[position[CAND_SEL_W-1:0]] = fresh;
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand = shifted;
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].count =
-              (i_dist_keys.count < cap) ? i_dist_keys.count + 1'b1 : cap;
-        end
-      end else begin
-        if (i_dist2 <= DIST2_W'(i_r2_sq)
-            && (!i_dist_keys.matched || i_dist2[DIST_W-1:0] < i_dist_keys.cost)) begin
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand[i_dist_sample.sel].matched = 1'b1;
-          o_ctx_nxt[i_dist_sample.ctx[INDEX_W-1:0]].cand[i_dist_sample.sel].cost =
-              i_dist2[DIST_W-1:0];
-        end
+      end
+      shifted[i_update.position] = i_update.fresh;
+      if (i_update.insert) begin
+        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand  = shifted;
+        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].count = i_update.count;
+      end
+      if (i_update.match) begin
+        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand[i_update.sel].matched = 1'b1;
+        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand[i_update.sel].cost    = i_update.cost;
       end
     end
 
     // Run one arithmetic or decision step
     if (i_compute_valid) begin
-      owner          = i_ctx_r[i_compute_index];
+      owner          = i_compute_ctx;
       updated        = owner;
       chosen_x       = owner.cand[owner.sel].x;
       chosen_y       = owner.cand[owner.sel].y;
@@ -339,6 +278,10 @@ module apv_search_step
             radius = i_radius_birth;
           end
           updated = start_walk(owner, radius, i_bins_x_last, i_bins_y_last);
+          // Skip the walk of a frame that stands in empty at the end of a run
+          if ((owner.frame == WALK_K1 && i_empty_k1) || (owner.frame == WALK_K2 && i_empty_k2)) begin
+            updated.state = CTX_DRAIN;
+          end
         end
         CTX_DRAIN: begin
           if (owner.phase == PHASE_COLLECT) begin
@@ -388,7 +331,25 @@ module apv_search_step
           updated.state = CTX_BOX;
         end
       endcase
-      o_ctx_nxt[i_compute_index] = updated;
+      // Write back only the fields a step can change
+      o_ctx_nxt[i_compute_index].state = updated.state;
+      o_ctx_nxt[i_compute_index].qx = updated.qx;
+      o_ctx_nxt[i_compute_index].qy = updated.qy;
+      o_ctx_nxt[i_compute_index].base_x = updated.base_x;
+      o_ctx_nxt[i_compute_index].base_y = updated.base_y;
+      o_ctx_nxt[i_compute_index].phase = updated.phase;
+      o_ctx_nxt[i_compute_index].frame = updated.frame;
+      o_ctx_nxt[i_compute_index].bx = updated.bx;
+      o_ctx_nxt[i_compute_index].by = updated.by;
+      o_ctx_nxt[i_compute_index].bx_lo = updated.bx_lo;
+      o_ctx_nxt[i_compute_index].bx_hi = updated.bx_hi;
+      o_ctx_nxt[i_compute_index].by_hi = updated.by_hi;
+      o_ctx_nxt[i_compute_index].floor_valid = updated.floor_valid;
+      o_ctx_nxt[i_compute_index].floor_dist = updated.floor_dist;
+      o_ctx_nxt[i_compute_index].floor_index = updated.floor_index;
+      o_ctx_nxt[i_compute_index].count = updated.count;
+      o_ctx_nxt[i_compute_index].sel = updated.sel;
+      o_ctx_nxt[i_compute_index].found = updated.found;
     end
 
     // Release a context once ranking has its result

@@ -41,6 +41,7 @@ module apv_search_tb #(
     int          exact_pct;
     int          abort_at;
     int          reset_at;
+    bit          empty_k2;
     bit          measure;
   } scenario_t;
 
@@ -198,6 +199,7 @@ module apv_search_tb #(
     longint best;
     longint d;
     best = -1;
+    if (scene.empty_k2) return best;
     for (int j = 0; j < role_count[ROLE_K2]; j++) begin
       d = dist2(part_x[ROLE_K2][j], part_y[ROLE_K2][j], qx, qy);
       if (d <= r2_sq && (best < 0 || d < best)) begin
@@ -620,6 +622,7 @@ module apv_search_tb #(
     ctx.r2_sq    = DIST_W'(r2_sq);
     ctx.rb_sq    = BIRTH_DIST_W'(rb_sq);
     ctx.max_cand = 3'(scene.max_cand);
+    ctx.empty_k2 = scene.empty_k2;
   endtask
 
   // Answer store requests two cycles after acceptance
@@ -637,6 +640,9 @@ module apv_search_tb #(
         if (slot != role_slot[ROLE_K] && slot != role_slot[ROLE_K1] && slot != role_slot[ROLE_K2]) begin
           fail($sformatf("lane %0d read slot %0d, which holds no frame of this linking", lane, slot
                ));
+        end
+        if (scene.empty_k2 && slot == role_slot[ROLE_K2]) begin
+          fail($sformatf("lane %0d read frame k+2, which stands in empty", lane));
         end
         unique case (ps_req[lane].op)
           PS_HEAD: begin
@@ -928,6 +934,7 @@ module apv_search_tb #(
     s.exact_pct       = 15;
     s.abort_at        = 0;
     s.reset_at        = 0;
+    s.empty_k2        = 1'b0;
     s.measure         = 1'b0;
     return s;
   endfunction
@@ -1006,6 +1013,11 @@ module apv_search_tb #(
     s                 = base_scenario("reset_midway", 32'h0E5E7);
     s.store_ready_pct = 60;
     s.reset_at        = 500;
+    run_scenario(s);
+
+    // Frame k+2 stands in empty at the end of a run
+    s          = base_scenario("empty_k2", 32'h0E2);
+    s.empty_k2 = 1'b1;
     run_scenario(s);
 
     // Work again straight after the abort
