@@ -64,6 +64,8 @@ foreach lib $std_libs {
 dfflibmap -liberty $seq_lib {*}$dont_use_args
 opt -fast
 step "abc, target $clock_ps ps"
+
+# Drive and load every ABC output as the platform does (ABC_LOAD_IN_FF)
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"

@@ -91,7 +91,7 @@ def read_word_level(path):
         elif kind.startswith("$mem"):
             flop_memories.add(re.sub(r"(\.g_array)?\.mem(_r)?$", "", name))
         elif kind == "$mul":
-            multipliers.append((source_file(cell) + cell["attributes"]["src"][len(source_file(cell)):],
+            multipliers.append((cell["attributes"].get("src", name),
                                 parameter(cell, "A_WIDTH"), parameter(cell, "B_WIDTH")))
         elif kind in DIVIDE_CELLS:
             divides.append((kind, cell["attributes"].get("src", name)))
@@ -158,7 +158,11 @@ def read_timing(out, tag):
     worst = read_paths(out / f"{tag}_worst.txt")
     if not worst:
         raise ReportError(f"{out / tag}_worst.txt lists no path")
+    check = out / f"{tag}_check.txt"
+    if not check.exists():
+        raise ReportError(f"missing {check}")
     return {
+        "check": check.read_text().splitlines(),
         "wns": read_value(out / f"{tag}_wns.txt"),
         "tns": read_value(out / f"{tag}_tns.txt"),
         "worst": worst,
@@ -295,6 +299,8 @@ def main():
                        ("sta_light", "macro input pins at one gate load, as if buffered")):
         view = timing[tag]
         say(f"  {title}")
+        for line in view["check"]:
+            say(f"    check_setup: {line.strip()}")
         say(f"    worst negative slack   {min(view['wns'], 0.0):10.1f} ps")
         say(f"    total negative slack   {view['tns']:10.1f} ps")
         say(f"    failing endpoints      {len(view['failing']):10,}")

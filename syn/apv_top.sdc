@@ -10,6 +10,8 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 set_input_delay $io_delay -clock clk $data_inputs
 set_output_delay $io_delay -clock clk [all_outputs]
+
+# Drive and load the ports like the platform's ABC_DRIVER_CELL and ABC_LOAD_IN_FF
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 

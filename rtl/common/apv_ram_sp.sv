@@ -21,24 +21,26 @@ module apv_ram_sp #(
   // One-port macro shapes of the PDK
   localparam int unsigned SHAPES = 15;
   // verilog_format: off
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{2048, 256,  64, 256, 256, 128, 64, 64, 64, 256, 256, 32, 512, 64, 64};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{  39, 256, 256,  32,  34,  64, 21, 25, 28, 128,  64, 46,   8, 20, 22};
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{
+      2048, 256,  64, 256, 256, 128, 64, 64, 64, 256, 256, 32, 512, 64, 64};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{
+        39, 256, 256,  32,  34,  64, 21, 25, 28, 128,  64, 46,   8, 20, 22};
   // verilog_format: on
 
   // Count 1,024 bits extra per macro for its halo and pins, so that a tiling of many small
   // macros loses to one that wastes a few bits.
-  localparam longint unsigned MACRO_OVERHEAD_BITS = 1024;
+  localparam int unsigned MACRO_OVERHEAD_BITS = 1024;
 
   // Cost one column of macros
-  function automatic longint unsigned column_cost(int unsigned shape);
-    longint unsigned rows;
-    rows = (DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape];
-    return rows * (SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape] + MACRO_OVERHEAD_BITS);
+  function automatic int unsigned column_cost(int unsigned macro_depth, int unsigned macro_width);
+    int unsigned rows;
+    rows = (DEPTH + macro_depth - 1) / macro_depth;
+    return rows * (macro_depth * macro_width + MACRO_OVERHEAD_BITS);
   endfunction
 
   // Pick full columns of one shape, closed by at most one column of another
   function automatic int unsigned pick_tiling();
-    longint unsigned best_cost;
+    int unsigned best_cost;
     int unsigned best;
     best_cost = '1;
     best = 0;
@@ -46,17 +48,18 @@ module apv_ram_sp #(
       for (int unsigned rest = 0; rest <= SHAPES; rest++) begin
         int unsigned full;
         int unsigned left;
-        longint unsigned cost;
+        int unsigned cost;
         if (rest == SHAPES) begin
           full = (WIDTH + SHAPE_WIDTH[main] - 1) / SHAPE_WIDTH[main];
-          cost = full * column_cost(main);
+          cost = full * column_cost(SHAPE_DEPTH[main], SHAPE_WIDTH[main]);
         end else begin
           full = WIDTH / SHAPE_WIDTH[main];
           left = WIDTH - full * SHAPE_WIDTH[main];
           if (full == 0 || left == 0 || SHAPE_WIDTH[rest] < left) begin
             continue;
           end
-          cost = full * column_cost(main) + column_cost(rest);
+          cost = full * column_cost(SHAPE_DEPTH[main], SHAPE_WIDTH[main]) +
+              column_cost(SHAPE_DEPTH[rest], SHAPE_WIDTH[rest]);
         end
         if (cost < best_cost) begin
           best_cost = cost;
