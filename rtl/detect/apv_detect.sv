@@ -13,6 +13,7 @@ module apv_detect
     input logic            i_cells_valid,
     input cells_t          i_cells,
     input eval_ctx_t [1:0] i_eval_ctx,
+    input logic            i_stop,
 
     // Peak FIFO entries
     output logic        [1:0] o_entry_valid,
@@ -20,7 +21,8 @@ module apv_detect
 );
 
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
-  localparam int unsigned QUEUE_INPUTS = LANES + 2;
+  localparam int unsigned QUEUE_INPUTS = LANES + 3;
+  localparam int unsigned STOP_FILL_W = $clog2(STOP_DEPTH + 1);
 
   // Input stage and row table
   logic                                           in_valid_r;
@@ -55,6 +57,19 @@ module apv_detect
   logic        [  ROW_SLOT_W-1:0]                 result_slot;
   eof_info_t                                      result_eof_info;
   logic        [QUEUE_INPUTS-1:0]                 queue_valid;
+
+  // Run ends in flight
+  logic        [  STOP_DELAY-1:0]                 stop_delay_r;
+  logic                                           cells_sof;
+  logic        [STOP_COUNT_W-1:0]                 frames_in_r;
+  logic        [STOP_COUNT_W-1:0]                 frames_in_nxt;
+  logic        [STOP_COUNT_W-1:0]                 frames_out_r;
+  logic        [STOP_COUNT_W-1:0]                 frames_out_nxt;
+  logic                                           stop_full;
+  logic                                           stop_empty;
+  logic        [STOP_COUNT_W-1:0]                 stop_target;
+  logic        [ STOP_FILL_W-1:0]                 stop_count;
+  logic                                           stop_fire;
   fifo_entry_t [QUEUE_INPUTS-1:0]                 queue_entry;
 
   // Register the beat and give each new row a table slot
@@ -159,7 +174,51 @@ module apv_detect
       .o_slot    (result_slot)
   );
 
-  // Order the entries of a beat: start of frame, peaks, end of frame
+  // Delay the run end to the cells beat issued with it. Ingest issues a new frame's first cells
+  // a full line after its start of frame, so every cells beat between the two belongs to the
+  // frames before the stop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_delay_r <= '0;
+    end else begin
+      stop_delay_r <= {stop_delay_r[STOP_DELAY-2:0], i_stop};
+    end
+  end
+
+  // Count frames entering and leaving
+  assign cells_sof = i_cells_valid && i_cells.row_first && (i_cells.y == '0);
+  assign frames_in_nxt = frames_in_r + STOP_COUNT_W'(cells_sof);
+  assign frames_out_nxt = frames_out_r + STOP_COUNT_W'(result_valid && result_eof);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frames_in_r  <= '0;
+      frames_out_r <= '0;
+    end else begin
+      frames_in_r  <= frames_in_nxt;
+      frames_out_r <= frames_out_nxt;
+    end
+  end
+
+  // Queue each run end with the count of frames that must leave before it
+  apv_fifo #(
+      .WIDTH(STOP_COUNT_W),
+      .DEPTH(STOP_DEPTH)
+  ) u_stop (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (stop_delay_r[STOP_DELAY-1]),
+      .i_data (frames_in_nxt),
+      .o_full (stop_full),
+      .i_pop  (stop_fire),
+      .o_data (stop_target),
+      .o_empty(stop_empty),
+      .o_count(stop_count)
+  );
+
+  assign stop_fire = !stop_empty && (stop_target == frames_out_nxt);
+
+  // Order the entries of a beat: start of frame, peaks, end of frame, run end
   always_comb begin
     queue_valid[0]         = result_valid && result_sof;
     queue_entry[0].kind    = ENTRY_SOF;
@@ -172,6 +231,9 @@ module apv_detect
     queue_valid[LANES+1]         = result_valid && result_eof;
     queue_entry[LANES+1].kind    = ENTRY_EOF;
     queue_entry[LANES+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
+    queue_valid[LANES+2]         = stop_fire;
+    queue_entry[LANES+2].kind    = ENTRY_STOP;
+    queue_entry[LANES+2].payload = '0;
   end
 
   apv_detect_queue #(
@@ -212,6 +274,21 @@ module apv_detect
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_valid_r |-> !hold_full && (hold_count < HOLD_COUNT_W'(HOLD_DEPTH)))
   else $error("apv_detect hold queue overflow");
+
+  a_stop_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_delay_r[STOP_DELAY-1] |-> !stop_full && (stop_count < STOP_FILL_W'(STOP_DEPTH)))
+  else $error("apv_detect too many run ends in flight");
+
+  a_frames_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frames_in_r - frames_out_r < STOP_COUNT_W'(ROW_SLOTS))
+  else $error("apv_detect frame counters out of range");
+
+  a_stop_between_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_fire && result_valid |-> result_eof && !result_sof)
+  else $error("apv_detect run end beside entries of a later frame");
 
   a_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,7 +24,12 @@ package apv_detect_pkg;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned QUEUE_PTR_W = 3;
   localparam int unsigned QUEUE_COUNT_W = 4;
-  localparam int unsigned BEAT_ENTRIES = 3;
+  localparam int unsigned BEAT_ENTRIES = 4;
+
+  // Run ends waiting for the end of frame entries before them
+  localparam int unsigned STOP_DEPTH = 4;
+  localparam int unsigned STOP_COUNT_W = 3;
+  localparam int unsigned STOP_DELAY = 2;
 
   // Run and re-prime counters of the censoring pass
   localparam int unsigned RUN_W = 4;

@@ -20,6 +20,7 @@ module apv_ingest
     // Register set committed at each start of frame
     input  cfg_t i_cfg_next,
     output logic o_sof,
+    output logic o_stop,
 
     // Evaluated beats towards detection
     output logic            o_cells_valid,
@@ -47,6 +48,14 @@ module apv_ingest
   logic          [       PIX_W-1:0]             black_r;
   logic                                         frame_bit_r;
   logic          [     FRAME_W-1:0]             next_number_r;
+  logic          [       DIM_W-1:0]             width_r;
+
+  // Current run
+  logic                                         run_live_r;
+  logic                                         run_live_nxt;
+  logic          [       DIM_W-1:0]             run_width_r;
+  logic          [       DIM_W-1:0]             run_height_r;
+  logic                                         run_end;
 
   // Beat decode
   logic                                         accept;
@@ -208,6 +217,7 @@ module apv_ingest
   always_ff @(posedge i_clk) begin
     if (new_frame) begin
       last_col_r <= new_cols - 1'b1;
+      width_r    <= i_cfg_next.geom.width;
       height_r   <= i_cfg_next.geom.height;
       black_r    <= i_cfg_next.geom.black;
       frame_bit_r <= next_number_r[0];
@@ -227,10 +237,41 @@ module apv_ingest
     end
   end
 
-  assign o_eval_ctx  = eval_ctx_r;
+  assign o_eval_ctx = eval_ctx_r;
 
   // Number the frame when its first line completes
   assign frame_event = line_done && (beat_line == '0);
+
+  // End the run at a start of frame that stops it or changes its geometry. A conflicting
+  // start of frame is ignored, but its registers are committed, so it still ends the run.
+  assign run_end = sof_beat && run_live_r
+                && (!i_cfg_next.run || (i_cfg_next.geom.width != run_width_r)
+                    || (i_cfg_next.geom.height != run_height_r));
+  assign o_stop = run_end;
+
+  always_comb begin
+    run_live_nxt = run_live_r;
+    if (run_end) begin
+      run_live_nxt = 1'b0;
+    end
+    if (frame_event) begin
+      run_live_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_live_r   <= 1'b0;
+      run_width_r  <= '0;
+      run_height_r <= '0;
+    end else begin
+      run_live_r <= run_live_nxt;
+      if (frame_event) begin
+        run_width_r  <= width_r;
+        run_height_r <= height_r;
+      end
+    end
+  end
 
   // Run the zero row that evaluates a frame's last row
   always_ff @(posedge i_clk) begin
@@ -423,6 +464,10 @@ module apv_ingest
   a_error_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) error_pend_r <= ERROR_PEND_W'(1))
   else $error("apv_ingest input errors piling up");
+
+  a_stop_at_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |-> sof_beat && !frame_event)
+  else $error("apv_ingest run ended away from a start of frame");
 
   a_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pix_tready)

@@ -21,6 +21,11 @@ module apv_pstore
     output logic                    o_close_valid,
     output logic       [SLOT_W-1:0] o_close_slot,
 
+    // Run ends, in order with the closes
+    output logic               o_stop_valid,
+    output logic [FRAME_W-1:0] o_stop_frame,
+    output logic               o_stop_empty,
+
     // Access ports
     input  logic    [PORTS-1:0] i_req_valid,
     output logic    [PORTS-1:0] o_req_ready,
@@ -111,6 +116,9 @@ module apv_pstore
       .o_bins_down  (bins_down),
       .o_close_valid(o_close_valid),
       .o_close_slot (o_close_slot),
+      .o_stop_valid (o_stop_valid),
+      .o_stop_frame (o_stop_frame),
+      .o_stop_empty (o_stop_empty),
       .o_fill_slot  (fill_slot),
       .o_rec_we     (fill_rec_we),
       .o_rec_addr   (fill_rec_addr),
@@ -329,7 +337,45 @@ module apv_pstore
   assign o_rsp = rsp_r;
 
 `ifndef SYNTHESIS
+  logic    [PORTS-1:0] set_last_r;
+  ps_req_t [PORTS-1:0] set_req_r;
+  logic    [PORTS-1:0] set_seen;
+
+  // Remember the sets of the last cycle that reached a RAM
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_last_r <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        set_last_r[port] <= port_accept[port] && port_needs_ram[port] && (i_req[port].op == PS_SET);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    set_req_r <= i_req;
+  end
+
+  // Find a linked read of the address that a set wrote in the cycle before
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      set_seen[port] = 1'b0;
+      for (int other = 0; other < PORTS; other++) begin
+        if (set_last_r[other] && (set_req_r[other].slot == i_req[port].slot)
+            && (set_req_r[other].addr[REC_ADDR_W-1:0] == port_rec_addr[port])) begin
+          set_seen[port] = 1'b1;
+        end
+      end
+      set_seen[port] = set_seen[port] && port_accept[port] && port_needs_ram[port]
+          && (i_req[port].op == PS_LINKED);
+    end
+  end
+
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
+    a_set_visible :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) set_seen[port] |-> ##2 o_rsp[port].linked)
+    else $error("apv_pstore linked read missed the set of the cycle before");
+
     a_rsp_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         port_accept[port] && (i_req[port].op != PS_SET) |-> ##2 o_rsp_valid[port])

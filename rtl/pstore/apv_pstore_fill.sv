@@ -28,6 +28,11 @@ module apv_pstore_fill
     output logic                                  o_close_valid,
     output logic       [SLOT_W-1:0]               o_close_slot,
 
+    // Run ends
+    output logic               o_stop_valid,
+    output logic [FRAME_W-1:0] o_stop_frame,
+    output logic               o_stop_empty,
+
     // Writes into the filling slot
     output logic  [     SLOT_W-1:0] o_fill_slot,
     output logic                    o_rec_we,
@@ -72,10 +77,18 @@ module apv_pstore_fill
   logic                                          close_valid_r;
   logic        [     SLOT_W-1:0]                 close_slot_r;
 
+  // Frames closed in the current run
+  logic                                          run_closed_r;
+  logic        [    FRAME_W-1:0]                 run_last_r;
+  logic                                          stop_valid_r;
+  logic        [    FRAME_W-1:0]                 stop_frame_r;
+  logic                                          stop_empty_r;
+
   // Decisions on the held entry
   logic                                          is_sof;
   logic                                          is_peak;
   logic                                          is_eof;
+  logic                                          is_stop;
   logic                                          peak_stores;
   logic                                          head_write;
   logic                                          row_last_col;
@@ -83,6 +96,7 @@ module apv_pstore_fill
   logic                                          store;
   logic                                          start;
   logic                                          finish;
+  logic                                          stop;
   logic        [     BINX_W-1:0]                 rec_bx;
   logic        [     BINY_W-1:0]                 rec_by;
   head_t                                         rec_head;
@@ -102,6 +116,7 @@ module apv_pstore_fill
   assign is_sof = held_valid_r && (held_kind_r == ENTRY_SOF);
   assign is_peak = held_valid_r && (held_kind_r == ENTRY_PEAK);
   assign is_eof = held_valid_r && (held_kind_r == ENTRY_EOF);
+  assign is_stop = held_valid_r && (held_kind_r == ENTRY_STOP);
   assign peak_stores = is_peak && frame_open_r && (count_r < COUNT_W'(MAX_PARTICLES));
 
   // Close bin rows before the peak or at the end of the frame
@@ -113,6 +128,7 @@ module apv_pstore_fill
   assign store = consume && peak_stores;
   assign start = consume && is_sof;
   assign finish = consume && is_eof && frame_open_r;
+  assign stop = consume && is_stop;
   assign o_in_ready = i_rst_n && (!held_valid_r || consume);
 
   // Locate the record in its bin
@@ -235,6 +251,32 @@ module apv_pstore_fill
     end
   end
 
+  // Report each run end with the last frame closed before it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_closed_r <= 1'b0;
+      run_last_r   <= '0;
+      stop_valid_r <= 1'b0;
+      stop_frame_r <= '0;
+      stop_empty_r <= 1'b0;
+    end else begin
+      stop_valid_r <= stop;
+      if (finish) begin
+        run_closed_r <= 1'b1;
+        run_last_r   <= desc_r[fill_slot_r].frame;
+      end
+      if (stop) begin
+        run_closed_r <= 1'b0;
+        stop_frame_r <= run_last_r;
+        stop_empty_r <= !run_closed_r;
+      end
+    end
+  end
+
+  assign o_stop_valid = stop_valid_r;
+  assign o_stop_frame = stop_frame_r;
+  assign o_stop_empty = stop_empty_r;
+
   // Drive the slot RAM writes
   always_comb begin
     o_rec_we = store;
@@ -296,6 +338,16 @@ module apv_pstore_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       finish |-> low_row_r == bins_down_r && col_r == '0 && !head_write)
   else $error("apv_pstore_fill frame closed before its last head write");
+
+  a_stop_outside_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop |-> !frame_open_r)
+  else $error("apv_pstore_fill run end inside an open frame");
+
+  a_stop_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stop_valid |-> !o_close_valid && (o_stop_empty || (desc_r[o_stop_frame[SLOT_W-1:0]].state
+      == SLOT_CLOSED && desc_r[o_stop_frame[SLOT_W-1:0]].frame == o_stop_frame)))
+  else $error("apv_pstore_fill run end before its last frame closed");
 
   a_close_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close_valid |-> !$past(

@@ -53,6 +53,7 @@ module apv_top
   // Configuration
   cfg_t       cfg_next;
   logic       sof_commit;
+  logic       run_stop;
 
   // Detection path
   logic                  cells_valid;
@@ -68,6 +69,9 @@ module apv_top
   slot_desc_t [SLOTS-1:0]  desc;
   logic                    close_valid;
   logic [SLOT_W-1:0]       close_slot;
+  logic                    stop_valid;
+  logic [FRAME_W-1:0]      stop_frame;
+  logic                    stop_empty;
   logic [PS_PORTS-1:0]     ps_req_valid;
   logic [PS_PORTS-1:0]     ps_req_ready;
   ps_req_t [PS_PORTS-1:0]  ps_req;
@@ -103,6 +107,8 @@ module apv_top
   stat_evt_t          stat_tracks;
   stat_evt_t          stat;
   logic [COUNT_W-1:0] live_tracks;
+  logic               link_perf_valid;
+  link_perf_t         link_perf;
 
   assign stat = stat_ingest | stat_fit | stat_tracks;
 
@@ -135,6 +141,8 @@ module apv_top
       .o_cfg_next    (cfg_next),
       .i_stat        (stat),
       .i_live_tracks (live_tracks),
+      .i_link_perf_valid(link_perf_valid),
+      .i_link_perf      (link_perf),
       .o_irq         (o_irq)
   );
 
@@ -151,6 +159,7 @@ module apv_top
       .i_pix_tlast  (i_pix_tlast),
       .i_cfg_next   (cfg_next),
       .o_sof        (sof_commit),
+      .o_stop       (run_stop),
       .o_cells_valid(cells_valid),
       .o_cells      (cells),
       .o_eval_ctx   (eval_ctx),
@@ -165,6 +174,7 @@ module apv_top
       .i_cells_valid(cells_valid),
       .i_cells      (cells),
       .i_eval_ctx   (eval_ctx),
+      .i_stop       (run_stop),
       .o_entry_valid(entry_valid),
       .o_entry      (entry)
   );
@@ -196,6 +206,9 @@ module apv_top
       .o_desc       (desc),
       .o_close_valid(close_valid),
       .o_close_slot (close_slot),
+      .o_stop_valid (stop_valid),
+      .o_stop_frame (stop_frame),
+      .o_stop_empty (stop_empty),
       .i_req_valid  (ps_req_valid),
       .o_req_ready  (ps_req_ready),
       .i_req        (ps_req),
@@ -257,6 +270,9 @@ module apv_top
       .i_desc            (desc),
       .i_close_valid     (close_valid),
       .i_close_slot      (close_slot),
+      .i_stop_valid      (stop_valid),
+      .i_stop_frame      (stop_frame),
+      .i_stop_empty      (stop_empty),
       .o_ctx             (link_ctx),
       .o_search_abort    (search_abort),
       .i_search_idle     (search_idle),
@@ -285,7 +301,9 @@ module apv_top
       .o_rec_tdata       (o_rec_tdata),
       .o_rec_tlast       (o_rec_tlast),
       .o_stat            (stat_tracks),
-      .o_live_tracks     (live_tracks)
+      .o_live_tracks     (live_tracks),
+      .o_link_perf_valid (link_perf_valid),
+      .o_link_perf       (link_perf)
   );
 
 endmodule

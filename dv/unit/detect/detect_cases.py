@@ -325,6 +325,67 @@ def case_malformed(stream, rng):
     stream.frame(cfg, image())
 
 
+def send_partial(stream, cfg, codes, lines, cut):
+    """Send whole lines 0 to lines-1 and the first cut beats of the next, left open."""
+    stream.cfg(cfg)
+    beats = cfg.width // LANES
+    for y in range(lines + 1):
+        for beat in range(beats if y < lines else cut):
+            stream.beat(int(y == 0 and beat == 0), int(beat == beats - 1),
+                        codes[y][LANES * beat:LANES * beat + LANES])
+
+
+def case_stop_order(stream, rng):
+    """Run ends against the frames around them, mostly with no blanking."""
+
+    def image(cfg):
+        picture = flat(cfg, 90)
+        add_noise(picture, rng, 10)
+        scatter(picture, rng, cfg.width // 5, (60, 500), (0.6, 1.3))
+        return to_codes(picture)
+
+    def config(width, height, run=1):
+        return Config(width=width, height=height, black=40, k=FACTOR_TWO, run=run)
+
+    # Run 0 while the zero row of the last frame runs, then run 0 again
+    for _ in range(2):
+        stream.frame(config(64, 16), image(config(64, 16)))
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+
+    # New run, then a height change that starts the next run at once
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.frame(config(64, 20), image(config(64, 20)))
+
+    # A wider frame breaks the open one, then a narrower one comes too early and is ignored
+    send_partial(stream, config(64, 20), image(config(64, 20)), 3, 5)
+    stream.frame(config(96, 20), image(config(96, 20)))
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.idle(30)
+    stream.frame(config(64, 16), image(config(64, 16)))
+
+    # One-line frames, each broken by a start of frame of another height
+    for height in (16, 17, 16, 17, 16, 17):
+        send_partial(stream, config(64, height), image(config(64, height)), 1, 0)
+
+    # A frame broken in line 0 takes no number and cannot end a run
+    send_partial(stream, config(64, 24), image(config(64, 24)), 0, 5)
+    send_partial(stream, config(64, 24), image(config(64, 24)), 0, 9)
+    stream.frame(config(64, 16), image(config(64, 16)))
+
+    # Run 0 breaks a frame in its second line
+    send_partial(stream, config(64, 16), image(config(64, 16)), 1, 6)
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.idle(3)
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+    stream.idle(40)
+    stream.frame(config(128, 16), image(config(128, 16)))
+    stream.reset(3)
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.frame(config(64, 18), image(config(64, 18)))
+
+
 CASES = {
     "random_rows": case_random_rows,
     "dense_particles": case_dense_particles,
@@ -341,10 +402,11 @@ CASES = {
     "saturation": case_saturation,
     "full_width": case_full_width,
     "malformed": case_malformed,
+    "stop_order": case_stop_order,
 }
 
 # Stalled copies of some cases, which must give the same entries
-STALLED = ("wall_glare", "ref_guard", "checker", "malformed")
+STALLED = ("wall_glare", "ref_guard", "checker", "malformed", "stop_order")
 for _name in STALLED:
     CASES[_name + "_stall"] = CASES[_name]
 

@@ -19,6 +19,7 @@ STATS = {"censored": 0, "reprimed": 0, "edge": 0, "one_half": 0}
 KIND_PEAK = 0
 KIND_SOF = 1
 KIND_EOF = 2
+KIND_STOP = 3
 
 
 def fp_value(code):
@@ -100,7 +101,10 @@ def frame_stream(events):
 
     events holds ("cfg", Config), ("idle", cycles) and
     ("beat", tuser, tlast, [4 raw codes]), one beat per cycle.
-    Returns the closed frames in order and the input error count.
+    Returns the closed frames in order and the input error count. A
+    "stop" marker sits among the frames where a run ends: at a start of
+    frame with run 0, or with a width or height other than the last
+    numbered frame's, once the run has a numbered frame.
 
     Cycle timing matters in one case only, which the design adds to the
     specification: the zero row that evaluates a frame's last row must end
@@ -116,6 +120,7 @@ def frame_stream(events):
     cfg_next = Config()
     cycle = 0
     zero_end = -1
+    run_geometry = None
 
     def close(broken):
         nonlocal zero_end
@@ -139,6 +144,7 @@ def frame_stream(events):
             state = "idle"
             armed = True
             zero_end = -1
+            run_geometry = None
             cycle += event[1]
             continue
         if event[0] == "idle":
@@ -150,6 +156,10 @@ def frame_stream(events):
             if state == "open":
                 errors += 1
                 close(True)
+            if run_geometry is not None and (
+                    not cfg_next.run or (cfg_next.width, cfg_next.height) != run_geometry):
+                frames.append("stop")
+                run_geometry = None
             if not cfg_next.run:
                 state = "ignore"
                 continue
@@ -179,6 +189,8 @@ def frame_stream(events):
         if column == beats - 1:
             current.rows.append(current.line)
             current.line = []
+            if len(current.rows) == 1:
+                run_geometry = (current.cfg.width, current.cfg.height)
             if len(current.rows) == current.cfg.height:
                 close(False)
                 state = "idle"
@@ -348,6 +360,9 @@ def expected_entries(events):
         if frame == "reset":
             entries.append(("reset", 0))
             number = 0
+            continue
+        if frame == "stop":
+            entries.append((KIND_STOP, 0))
             continue
         if not frame.rows:
             continue

@@ -20,6 +20,7 @@ module tb_detect;
   logic                          pix_tlast;
   cfg_t                          cfg_next;
   logic                          sof;
+  logic                          stop;
   logic                          cells_valid;
   cells_t                        cells;
   eval_ctx_t   [            1:0] eval_ctx;
@@ -37,6 +38,7 @@ module tb_detect;
   int                            matched;
   int                            mismatches;
   int                            peaks;
+  int                            stops;
   int                            cells_seen;
   longint                        cycle;
   longint                        last_cells_cycle[$];
@@ -57,6 +59,7 @@ module tb_detect;
       .i_pix_tlast  (pix_tlast),
       .i_cfg_next   (cfg_next),
       .o_sof        (sof),
+      .o_stop       (stop),
       .o_cells_valid(cells_valid),
       .o_cells      (cells),
       .o_eval_ctx   (eval_ctx),
@@ -71,6 +74,7 @@ module tb_detect;
       .i_cells_valid(cells_valid),
       .i_cells      (cells),
       .i_eval_ctx   (eval_ctx),
+      .i_stop       (stop),
       .o_entry_valid(entry_valid),
       .o_entry      (entry)
   );
@@ -207,6 +211,9 @@ module tb_detect;
           end
           if (entry[lane].kind == ENTRY_PEAK) begin
             peaks++;
+          end else if (entry[lane].kind == ENTRY_STOP) begin
+            stops++;
+            $display("tb_detect: run end after %0d entries", matched);
           end else if (entry[lane].kind == ENTRY_EOF) begin
             if (last_cells_cycle.size() != 0) begin
               eof_latency_max = (cycle - last_cells_cycle[0] > eof_latency_max)
@@ -268,8 +275,8 @@ module tb_detect;
       mismatches++;
     end
     if (mismatches == 0) begin
-      $display("tb_detect: PASS %0d entries, %0d peaks, %0d frames, %0d input errors", matched,
-               peaks, seen_frames, seen_errors);
+      $display("tb_detect: PASS %0d entries, %0d peaks, %0d frames, %0d input errors, %0d run ends",
+               matched, peaks, seen_frames, seen_errors, stops);
       $display("tb_detect: last cells beat to end-of-frame entry at most %0d cycles",
                eof_latency_max);
       $display("tb_detect: hold queue peak %0d beats, entry queue peak %0d entries", hold_max,
