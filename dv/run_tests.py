@@ -31,7 +31,10 @@ STAT_REGISTERS = (
     (0x6C, "STAT_DROP_LATE"),
 )
 KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cycles", "drain",
-         "reset_beat", "poll")
+         "reset_beat", "reset_record", "poll", "compare", "batches", "first_cycle",
+         "host_stall_record", "host_stall_cycles")
+COMPARE_MODES = ("exact", "accounting")
+TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS")
 
 
 def load_known_failures():
@@ -77,6 +80,9 @@ def read_knobs(case_dir):
         if not line:
             continue
         name, equals, value = line.lstrip("+").partition("=")
+        if name == "compare" and value in COMPARE_MODES:
+            knobs[name] = value
+            continue
         if not line.startswith("+") or not equals or name not in KNOBS or not value.isdigit():
             raise ValueError(f"tb.txt line {number} unparsed: {line}")
         knobs[name] = int(value)
@@ -99,7 +105,13 @@ def write_reset_case(case_dir, reset_beat):
     return after
 
 
-def write_stat_expectations(model_dir, case_dir):
+def write_peaks(model_dir, path):
+    """Peaks the model detected in each frame, for the accounting check of the testbench."""
+    frames = json.loads((model_dir / "model.json").read_text())["frames"]
+    path.write_text("".join(f"{frame['number']} {len(frame['peaks'])}\n" for frame in frames))
+
+
+def write_stat_expectations(model_dir, case_dir, timing_free=False):
     """Counters the testbench reads back at the end, from the model's own counts."""
     path = case_dir / "stat_expected.txt"
     for line in (model_dir / "regs.txt").read_text().splitlines():
@@ -123,7 +135,8 @@ def write_stat_expectations(model_dir, case_dir):
         "STAT_LATE": 0,
         "STAT_DROP_LATE": 0,
     }
-    path.write_text("".join(f"{addr:02x} {values[name]} {name}\n" for addr, name in STAT_REGISTERS))
+    registers = [(addr, name) for addr, name in STAT_REGISTERS if not timing_free or name in TIMING_FREE]
+    path.write_text("".join(f"{addr:02x} {values[name]} {name}\n" for addr, name in registers))
 
 
 def run_case(name, build, sim, timeout):
@@ -160,8 +173,10 @@ def run_case(name, build, sim, timeout):
         if error:
             return outcome(False, f"model after reset {error}: {'; '.join(last_lines(log, 3))}")
         shutil.copy(model_dir / "expected.txt", case_dir / "expected_after_reset.txt")
+        write_peaks(model_dir, case_dir / "peaks_after_reset.txt")
     try:
-        write_stat_expectations(model_dir, case_dir)
+        write_peaks(case_dir, case_dir / "peaks.txt")
+        write_stat_expectations(model_dir, case_dir, knobs.get("compare") == "accounting")
     except (KeyError, ValueError, IndexError) as error:
         return outcome(False, f"model.json has no usable counts: {error!r}")
 

@@ -28,6 +28,7 @@ module apv_tb;
       .clk  (clk),
       .rst_n(rst_n)
   );
+  assign axil_if.irq = irq;
 
   apv_top u_dut (
       .i_clk         (clk),
@@ -102,8 +103,45 @@ module apv_tb;
     end
   end
 
-  // Compare the STAT counters with the model's counts
-  task automatic check_counters(string path);
+  // Note the frame of every end-of-batch record as the host takes it
+  bit [63:0] record_beat0;
+  bit record_second;
+  bit [23:0] batch_frames[$];
+  longint unsigned batch_cycles[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_second <= 1'b0;
+    end else if (rec_if.tvalid && rec_if.tready) begin
+      if (!record_second) record_beat0 <= rec_if.tdata;
+      else if (record_beat0[63:60] == 4'd4) begin
+        batch_frames.push_back(record_beat0[55:32]);
+        batch_cycles.push_back(cycle);
+      end
+      record_second <= !record_second;
+    end
+  end
+
+  // Read the linking figures after each end-of-batch record
+  task automatic read_link_stats();
+    bit [31:0] figures[5];
+    bit [1:0] resp;
+    bit [23:0] frame;
+    longint unsigned taken;
+
+    forever begin
+      while (batch_frames.size() == 0) @(posedge clk);
+      frame = batch_frames.pop_front();
+      taken = batch_cycles.pop_front();
+      note($sformatf("batch of frame %0d: EOB taken at cycle %0d", frame, taken));
+      for (int i = 0; i < 5; i++) axil.read(8'h70 + 8'(4 * i), figures[i], resp);
+      $display("LINKSTAT frame=%0d cycles=%0d search=%0d coast=%0d update=%0d tracks=%0d", frame,
+               figures[0], figures[1], figures[2], figures[3], figures[4]);
+    end
+  endtask
+
+  // Compare the STAT counters with the model's counts, returning 0 when STAT_CLEAR was written
+  task automatic check_counters(string path, output bit comparable);
     int fd;
     string line;
     bit [7:0] addr;
@@ -114,16 +152,19 @@ module apv_tb;
     int mismatches;
     int compared;
 
+    comparable = 1'b0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       note($sformatf("counters: no %s, STAT not compared", path));
       return;
     end
+    comparable = 1'b1;
     forever begin
       if ($fgets(line, fd) == 0) break;
       if (line.len() <= 1) continue;
       if (line.substr(0, 0) == "#") begin
         note($sformatf("counters: %s", line.substr(2, line.len() - 2)));
+        if (line.substr(2, 11) == "STAT_CLEAR") comparable = 1'b0;
         continue;
       end
       if ($sscanf(line, "%h %d %s", addr, expected, name) != 3) begin
@@ -141,6 +182,28 @@ module apv_tb;
     if (compared > 0) note($sformatf("counters: %0d STAT counters match", compared));
   endtask
 
+  // Compare the track counters with the records, when the records depend on timing
+  task automatic check_record_counters();
+    bit [7:0] addr[4] = '{8'h4C, 8'h50, 8'h64, 8'h48};
+    string name[4] = '{"STAT_BORN", "STAT_ENDED", "STAT_LATE", "STAT_TRACKS"};
+    int expected[4];
+    bit [31:0] actual;
+    bit [1:0] resp;
+    int mismatches;
+
+    expected = '{scoreboard.accounting.born, scoreboard.accounting.ended,
+                 scoreboard.accounting.ended_late, scoreboard.accounting.live.size()};
+    foreach (addr[i]) begin
+      axil.read(addr[i], actual, resp);
+      if (actual != 32'(expected[i])) begin
+        $display("%s (0x%02h) reads %0d, the records give %0d", name[i], addr[i], actual, expected[i]);
+        mismatches++;
+      end
+    end
+    if (mismatches > 0) fail($sformatf("%0d track counters differ from the records", mismatches));
+    note("counters: STAT_BORN, STAT_ENDED, STAT_LATE and STAT_TRACKS match the records");
+  endtask
+
   // Run one case
   initial begin
     string case_dir;
@@ -155,7 +218,16 @@ module apv_tb;
     int drain;
     int reset_cycles;
     longint reset_beat;
+    int reset_record;
     int poll;
+    string compare;
+    string reason;
+    int batches;
+    int first_cycle;
+    int host_stall_record;
+    int host_stall_cycles;
+    int reason_fd;
+    bit comparable;
 
     // Read the knobs
     if (!$value$plusargs("case_dir=%s", case_dir)) begin
@@ -180,6 +252,12 @@ module apv_tb;
     if (!$value$plusargs("drain=%d", drain)) drain = 0;
     if (!$value$plusargs("reset_beat=%d", reset_beat)) reset_beat = -1;
     if (!$value$plusargs("poll=%d", poll)) poll = 500;
+    if (!$value$plusargs("reset_record=%d", reset_record)) reset_record = -1;
+    if (!$value$plusargs("compare=%s", compare)) compare = "exact";
+    if (!$value$plusargs("batches=%d", batches)) batches = -1;
+    if (!$value$plusargs("first_cycle=%d", first_cycle)) first_cycle = 0;
+    if (!$value$plusargs("host_stall_record=%d", host_stall_record)) host_stall_record = 0;
+    if (!$value$plusargs("host_stall_cycles=%d", host_stall_cycles)) host_stall_cycles = 0;
     if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
     if ($test$plusargs("trace")) begin
       $dumpfile("apv_tb.fst");
@@ -197,14 +275,31 @@ module apv_tb;
     axil = new(axil_if);
     reset = new(reset_if, axil);
     scoreboard = new({case_dir, "/expected.txt"}, dump_path);
+    scoreboard.accounting.load_peaks({case_dir, "/peaks.txt"});
+    if (compare == "accounting") begin
+      reason = "the case sets compare=accounting";
+      reason_fd = $fopen({case_dir, "/compare_reason.txt"}, "r");
+      if (reason_fd != 0) begin
+        void'($fgets(reason, reason_fd));
+        reason = reason.substr(0, reason.len() - 2);
+        $fclose(reason_fd);
+      end
+      scoreboard.compare_accounting(reason, batches);
+    end else if (compare != "exact") begin
+      fail($sformatf("+compare=%s, expected exact or accounting", compare));
+    end
     sensor = new(pix_if, axil, reset, scoreboard, case_dir);
     sensor.reset_beat = reset_beat;
+    sensor.reset_record = reset_record;
+    sensor.first_cycle = first_cycle != 0;
     sensor.stall_pct = stall_pct;
     sensor.hblank = hblank;
     sensor.vblank = vblank;
     sink = new(rec_if, scoreboard);
     sink.bp_pct = bp_pct;
     sink.bp_burst = bp_burst;
+    sink.stall_record = host_stall_record;
+    sink.stall_cycles = host_stall_cycles;
     watchdog = new(pix_if, sensor, scoreboard, max_cycles);
     axil.idle();
     sensor.idle();
@@ -220,7 +315,14 @@ module apv_tb;
       sink.run();
       watchdog.run();
     join_none
-    reset.apply(reset_cycles);
+    reset.apply(reset_cycles, first_cycle != 0);
+
+    // Read the LINK registers after every batch when asked
+    if ($test$plusargs("read_link_stats")) begin
+      fork
+        read_link_stats();
+      join_none
+    end
 
     // Poll registers during traffic, except across a reset that would cut a read short
     if (poll > 0 && reset_beat < 0) begin
@@ -238,7 +340,8 @@ module apv_tb;
       drain = int'((sensor.longest_frame * 2 > 20_000) ? sensor.longest_frame * 2 : 20_000);
     note($sformatf("all %0d records received, draining %0d cycles", scoreboard.received, drain));
     repeat (drain) @(posedge clk);
-    check_counters({case_dir, "/stat_expected.txt"});
+    check_counters({case_dir, "/stat_expected.txt"}, comparable);
+    if (!scoreboard.exact && comparable) check_record_counters();
 
     scoreboard.close();
     $display("PASS %s: %0d records, %0d beats, %0d register reads, %0d resets, %0d cycles",

@@ -23,4 +23,5 @@ interface apv_tb_axil_if (
   logic        rready;
   logic [31:0] rdata;
   logic [ 1:0] rresp;
+  logic        irq;
 endinterface

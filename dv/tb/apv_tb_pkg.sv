@@ -28,6 +28,7 @@ package apv_tb_pkg;
 
   `include "apv_tb_axil_master.svh"
   `include "apv_tb_reset.svh"
+  `include "apv_tb_accounting.svh"
   `include "apv_tb_scoreboard.svh"
   `include "apv_tb_sensor.svh"
   `include "apv_tb_sink.svh"

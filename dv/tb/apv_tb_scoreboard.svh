@@ -7,8 +7,15 @@ class apv_tb_scoreboard;
   int received;
   int received_before_reset;
   int dump_fd;
+  apv_tb_accounting accounting;
+  bit exact;
+  int expected_batches;
+  int batches_override;
 
   function new(string expected_path, string dump_path);
+    accounting = new();
+    exact = 1'b1;
+    batches_override = -1;
     load(expected_path);
     dump_fd = 0;
     if (dump_path != "") begin
@@ -26,6 +33,7 @@ class apv_tb_scoreboard;
 
     expected_beat0.delete();
     expected_beat1.delete();
+    expected_batches = 0;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
     forever begin
@@ -37,8 +45,20 @@ class apv_tb_scoreboard;
       end
       expected_beat0.push_back(beat0);
       expected_beat1.push_back(beat1);
+      if (beat0[63:60] == 4'd4) expected_batches++;
     end
     $fclose(fd);
+    if (batches_override >= 0) expected_batches = batches_override;
+  endfunction
+
+  // Keep only the accounting and identity checks, for records that depend on cycle timing
+  function void compare_accounting(string reason, int batches);
+    exact = 1'b0;
+    batches_override = batches;
+    if (batches >= 0) expected_batches = batches;
+    note($sformatf("scoreboard: exact record comparison skipped, because %s", reason));
+    note($sformatf("scoreboard: waiting for %0d EOB records, checking accounting and track IDs only",
+                   expected_batches));
   endfunction
 
   // Records before a reset must be a prefix of the run without it
@@ -49,6 +69,7 @@ class apv_tb_scoreboard;
          ));
     received = 0;
     load(path);
+    accounting.clear();
   endfunction
 
   function int expected_count();
@@ -56,10 +77,12 @@ class apv_tb_scoreboard;
   endfunction
 
   function bit complete();
+    if (!exact) return accounting.batches >= expected_batches;
     return received >= expected_beat0.size();
   endfunction
 
   function void close();
+    accounting.finish();
     if (dump_fd != 0) $fclose(dump_fd);
     dump_fd = 0;
   endfunction
@@ -69,6 +92,16 @@ class apv_tb_scoreboard;
     if (dump_fd != 0) begin
       $fdisplay(dump_fd, "%016h %016h", beat0, beat1);
       $fflush(dump_fd);
+    end
+
+    if (!exact) begin
+      accounting.check(beat0, beat1);
+      if (accounting.batches > expected_batches) begin
+        fail($sformatf("batch %0d was not expected, %0d EOB records expected", accounting.batches,
+                       expected_batches));
+      end
+      received++;
+      return;
     end
 
     if (received >= expected_beat0.size()) begin
@@ -90,6 +123,7 @@ class apv_tb_scoreboard;
       fail($sformatf("record %0d of %0d differs", received, expected_beat0.size()));
     end
 
+    accounting.check(beat0, beat1);
     received++;
   endfunction
 

@@ -12,10 +12,14 @@ class apv_tb_sensor;
   int hblank;
   int vblank;
   longint reset_beat;
+  int reset_record;
+  bit first_cycle;
 
   int reg_beat[$];
+  byte reg_kind[$];
   bit [7:0] reg_addr[$];
   bit [31:0] reg_data[$];
+  bit [31:0] reg_extra[$];
 
   longint beats_sent;
   int frames_started;
@@ -30,8 +34,9 @@ class apv_tb_sensor;
     this.scoreboard = scoreboard;
     this.case_dir = case_dir;
     reset_beat = -1;
+    reset_record = -1;
     beats_path = {case_dir, "/beats.txt"};
-    load_writes({case_dir, "/regs.txt"});
+    load_writes({case_dir, "/actions.txt"});
   endfunction
 
   function void idle();
@@ -41,12 +46,15 @@ class apv_tb_sensor;
     vif.tlast  = 1'b0;
   endfunction
 
+  // Register accesses, one a line: beat, kind (W, S, R or I), address, data, strobe or mask
   function void load_writes(string path);
     int fd;
     int line_number;
     int beat;
+    string kind;
     bit [7:0] addr;
     bit [31:0] data;
+    bit [31:0] extra;
     string line;
 
     fd = $fopen(path, "r");
@@ -55,18 +63,66 @@ class apv_tb_sensor;
       if ($fgets(line, fd) == 0) break;
       line_number++;
       if (line.len() <= 1) continue;
-      if ($sscanf(line, "%d %h %h", beat, addr, data) != 3) begin
+      if ($sscanf(line, "%d %s %h %h %h", beat, kind, addr, data, extra) != 5 ||
+          !(kind inside {"W", "S", "R", "I"})) begin
         fail($sformatf("%s line %0d unparsed: %s", path, line_number, line));
       end
       if (reg_beat.size() > 0 && beat < reg_beat[$]) begin
         fail($sformatf("%s line %0d: beat index %0d goes backwards", path, line_number, beat));
       end
       reg_beat.push_back(beat);
+      reg_kind.push_back(kind.getc(0));
       reg_addr.push_back(addr);
       reg_data.push_back(data);
+      reg_extra.push_back(extra);
     end
     $fclose(fd);
   endfunction
+
+  // Make one register access due before a beat
+  task access(int index);
+    case (reg_kind[index])
+      "W": axil.write(reg_addr[index], reg_data[index], 4'(reg_extra[index]));
+      "R": axil.check_read(reg_addr[index], reg_data[index], reg_extra[index]);
+      "I": axil.wait_irq(reg_data[index][0], 4096);
+      default: fail($sformatf("write placed on beat %0d was passed", reg_beat[index]));
+    endcase
+  endtask
+
+  // Offer a beat and a write so that both are taken at the same edge
+  task offer_with_write(int index, bit [39:0] tdata, bit tuser, bit tlast, bit now);
+    bit taken;
+    bit aw_done;
+    bit w_done;
+
+    if (now) begin
+      vif.tvalid <= 1'b1;
+      vif.tdata  <= tdata;
+      vif.tuser  <= tuser;
+      vif.tlast  <= tlast;
+      axil.offer_write(reg_addr[index], reg_data[index], 4'(reg_extra[index]), 1'b0);
+    end else begin
+      axil.wait_write_ready(64);
+      vif.tvalid = 1'b1;
+      vif.tdata  = tdata;
+      vif.tuser  = tuser;
+      vif.tlast  = tlast;
+      axil.offer_write(reg_addr[index], reg_data[index], 4'(reg_extra[index]), 1'b1);
+    end
+    @(posedge vif.clk);
+    taken = vif.tready;
+    aw_done = axil.vif.awready;
+    w_done = axil.vif.wready;
+    if (!taken) fail($sformatf("beat %0d offered with a write was not taken at once", beats_sent));
+    if (!aw_done || !w_done) begin
+      fail($sformatf("write 0x%02h offered with beat %0d was not taken in the same cycle (awready %0d wready %0d)",
+                     reg_addr[index], beats_sent, aw_done, w_done));
+    end
+    note($sformatf("sensor: write 0x%02h = 0x%08h taken in the cycle of beat %0d (tuser %0d)",
+                   reg_addr[index], reg_data[index], beats_sent, tuser));
+    vif.tvalid <= 1'b0;
+    axil.finish_write(reg_addr[index], reg_data[index], aw_done, w_done);
+  endtask
 
   // Read the next beat, returning 0 at the end of the file
   function bit next_beat(int fd, ref int line_number, output bit [39:0] tdata, output bit tuser,
@@ -107,30 +163,46 @@ class apv_tb_sensor;
     have_beat = next_beat(fd, line_number, tdata, tuser, tlast);
 
     while (have_beat) begin
-      // Reset in mid-traffic, then repeat the writes made so far
+      // Reset in mid-traffic, after a given record if asked, then repeat the writes made so far
       if (beats_sent == reset_beat) begin
-        note($sformatf("sensor: reset before beat %0d", beats_sent));
+        if (reset_record >= 0) begin
+          note($sformatf("sensor: waiting for record %0d to reset", reset_record));
+          while (scoreboard.received < reset_record) @(posedge vif.clk);
+        end
+        note($sformatf("sensor: reset before beat %0d, after %0d records", beats_sent,
+                       scoreboard.received));
         reset.apply($urandom_range(4, 40));
         scoreboard.restart({case_dir, "/expected_after_reset.txt"});
-        for (int i = 0; i < write_index; i++) axil.write(reg_addr[i], reg_data[i]);
+        scoreboard.accounting.load_peaks({case_dir, "/peaks_after_reset.txt"});
+        for (int i = 0; i < write_index; i++) begin
+          if (reg_kind[i] inside {"W", "S"}) axil.write(reg_addr[i], reg_data[i], 4'(reg_extra[i]));
+        end
       end
 
-      // Finish the writes due before this beat
-      while (write_index < reg_beat.size() && longint'(reg_beat[write_index]) <= beats_sent) begin
-        axil.write(reg_addr[write_index], reg_data[write_index]);
+      // Finish the accesses due before this beat
+      while (write_index < reg_beat.size() && longint'(reg_beat[write_index]) <= beats_sent &&
+             !(reg_kind[write_index] == "S" && longint'(reg_beat[write_index]) == beats_sent)) begin
+        access(write_index);
         write_index++;
       end
 
-      // Stall at random
-      while ($urandom_range(99) < stall_pct) @(posedge vif.clk);
-      while (!vif.tready) @(posedge vif.clk);
+      // Place a write in the cycle of this beat
+      if (write_index < reg_beat.size() && reg_kind[write_index] == "S" &&
+          longint'(reg_beat[write_index]) == beats_sent) begin
+        offer_with_write(write_index, tdata, tuser, tlast, first_cycle && beats_sent == 0);
+        write_index++;
+      end else begin
+        // Stall at random
+        while ($urandom_range(99) < stall_pct) @(posedge vif.clk);
+        while (!vif.tready) @(posedge vif.clk);
 
-      // Offer the beat until it is taken
-      vif.tvalid <= 1'b1;
-      vif.tdata  <= tdata;
-      vif.tuser  <= tuser;
-      vif.tlast  <= tlast;
-      do @(posedge vif.clk); while (!vif.tready);
+        // Offer the beat until it is taken
+        vif.tvalid <= 1'b1;
+        vif.tdata  <= tdata;
+        vif.tuser  <= tuser;
+        vif.tlast  <= tlast;
+        do @(posedge vif.clk); while (!vif.tready);
+      end
       beats_sent++;
       if (tuser) begin
         note($sformatf(
@@ -160,9 +232,13 @@ class apv_tb_sensor;
     end
     $fclose(fd);
 
-    // Finish writes placed after the last beat
+    // Finish accesses placed after the last beat
     while (write_index < reg_beat.size()) begin
-      axil.write(reg_addr[write_index], reg_data[write_index]);
+      if (reg_kind[write_index] == "S") begin
+        axil.write(reg_addr[write_index], reg_data[write_index], 4'(reg_extra[write_index]));
+      end else begin
+        access(write_index);
+      end
       write_index++;
     end
 

@@ -7,6 +7,10 @@ class apv_tb_sink;
   int bp_pct;
   int bp_burst;
   longint beats;
+  int stall_record;
+  int stall_cycles;
+  bit stall_done;
+  int stall_left;
 
   function new(virtual apv_tb_rec_if vif, apv_tb_scoreboard scoreboard);
     this.vif = vif;
@@ -61,8 +65,18 @@ class apv_tb_sink;
         held_last = vif.tlast;
       end
 
-      // Choose ready for the next cycle
-      if (burst_left > 0) begin
+      // Choose ready for the next cycle, with one long host stall when asked
+      if (stall_cycles > 0 && !stall_done && scoreboard.received >= stall_record) begin
+        note($sformatf("sink: host stalls for %0d cycles after %0d records", stall_cycles,
+                       scoreboard.received));
+        stall_done = 1'b1;
+        stall_left = stall_cycles;
+      end
+      if (stall_left > 0) begin
+        stall_left--;
+        ready = 1'b0;
+        if (stall_left == 0) note("sink: host stall over");
+      end else if (burst_left > 0) begin
         burst_left--;
       end else if ($urandom_range(99) < bp_pct) begin
         ready = 1'b0;
