@@ -172,7 +172,7 @@ Offset   Name              Access  Contents
 0x84     ``LINK_MAX``      RO      Largest ``LINK_CYCLES`` since the last clear
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. They are cleared by reset and ``STAT_CLEAR``.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the late pass, the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
 
 Float factors
 ~~~~~~~~~~~~~
