@@ -163,3 +163,7 @@ include syn/synth.mk
 
 # Target measurements, outside CI
 -include dv/measure/measure.mk
+-include dv/mutants/mutants.mk
+
+# Code coverage, make coverage
+-include dv/coverage/coverage.mk
