@@ -124,4 +124,4 @@ Frame f is stored in slot f mod 4. It closes when its last record and its last b
 Stop, geometry change and restart
 ---------------------------------
 
-A run ends when ``CTRL.run`` is 0 at a start-of-frame beat, or when the committed width or height differs from the previous frame's. Every descriptor carries an epoch number, and the epoch advances at each such start of frame. The frames already received are linked to the end: linkings of the old epoch read every slot of a newer epoch as an empty frame and use the LINK copy of the last frame of the old epoch. Frames of the new epoch are stored at once, in their own slots, with the usual deadlines. After the last linking of the old epoch every live track ends with END reason stop, in slot order, before that batch's EOB (with the stop bit), so every stored particle of the old epoch has left. The first linking of the new epoch is linking f0 for its first frame f0, and it starts only after the old epoch's last linking has finished.
+A run ends at a start-of-frame beat where ``CTRL.run`` is 0, or where the committed width or height differs from that of the previous numbered frame, while the run has at least one numbered frame. A start of frame that is ignored because the previous frame's last row is still being evaluated also ends the run, because its registers are committed. The end of a run travels in order with the frames, after the close of the run's last frame L and before the start of the next run's first frame, which is frame L+1. The frames already received are linked to the end: linkings L-1 and L read every frame after L as an empty frame and use the LINK copy of frame L. Frames of the new run are stored at once, in their own slots, with the usual deadlines. Linking L skips its claim rounds and its walk, every live track takes the coast and end pass as holding nothing, and then every track still live ends with END reason stop, in slot order, before that batch's EOB, which has the stop bit set. So every stored particle of the old run has left. The first linking of the new run is linking L+1, and it starts only after linking L has finished. Track slots, the free list and generations carry on across a stop.

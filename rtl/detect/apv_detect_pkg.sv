@@ -26,7 +26,9 @@ package apv_detect_pkg;
   localparam int unsigned QUEUE_COUNT_W = 4;
   localparam int unsigned BEAT_ENTRIES = 4;
 
-  // Run ends waiting for the end of frame entries before them
+  // Run ends waiting for the end of frame entries before them. A run end needs a numbered frame
+  // of at least 16 beats since the last one, and waits at most about 25 cycles past that frame's
+  // last cells, so no more than three wait at once.
   localparam int unsigned STOP_DEPTH = 4;
   localparam int unsigned STOP_COUNT_W = 3;
   localparam int unsigned STOP_DELAY = 2;

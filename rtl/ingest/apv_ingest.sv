@@ -249,6 +249,7 @@ module apv_ingest
                     || (i_cfg_next.geom.height != run_height_r));
   assign o_stop = run_end;
 
+  // Open a run at its first numbered frame
   always_comb begin
     run_live_nxt = run_live_r;
     if (run_end) begin

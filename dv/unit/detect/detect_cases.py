@@ -385,6 +385,15 @@ def case_stop_order(stream, rng):
     stream.frame(config(64, 16), image(config(64, 16)))
     stream.frame(config(64, 18), image(config(64, 18)))
 
+    # Reset while a run end waits for its frame, then a run end in the first cycle after it
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.beat(1, 0, [5, 5, 5, 5])
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+    stream.reset(2)
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+    stream.frame(config(64, 16), image(config(64, 16)))
+    stream.frame(config(64, 16, run=0), image(config(64, 16)))
+
 
 CASES = {
     "random_rows": case_random_rows,

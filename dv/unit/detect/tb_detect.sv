@@ -45,6 +45,7 @@ module tb_detect;
   longint                        eof_latency_max;
   int                            queue_max;
   int                            hold_max;
+  int                            stop_max;
 
   apv_ingest #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -228,6 +229,7 @@ module tb_detect;
       queue_max = (int'(u_detect.u_queue.count_r) > queue_max) ? int'(u_detect.u_queue.count_r)
                                                                : queue_max;
       hold_max = (int'(u_detect.hold_count) > hold_max) ? int'(u_detect.hold_count) : hold_max;
+      stop_max = (int'(u_detect.stop_count) > stop_max) ? int'(u_detect.stop_count) : stop_max;
       cells_seen += int'(cells_valid);
       if (cells_valid && cells.row_last && cells.frame_last_row) begin
         last_cells_cycle.push_back(cycle);
@@ -281,6 +283,7 @@ module tb_detect;
                eof_latency_max);
       $display("tb_detect: hold queue peak %0d beats, entry queue peak %0d entries", hold_max,
                queue_max);
+      $display("tb_detect: at most %0d run ends waited at once", stop_max);
     end else begin
       $display("tb_detect: FAIL %0d mismatches, %0d entries matched, %0d cells beats", mismatches,
                matched, cells_seen);

@@ -26,51 +26,61 @@ module apv_pstore_tb;
   localparam int unsigned STYLE_EDGES = 6;
   localparam int unsigned STYLES = 7;
 
-  logic                     clk;
-  logic                     rst_n;
-  logic                     in_valid;
-  logic                     in_ready;
-  fit_out_t                 in_entry;
-  slot_desc_t  [ SLOTS-1:0] desc;
-  logic                     close_valid;
-  logic        [SLOT_W-1:0] close_slot;
-  logic        [ PORTS-1:0] req_valid;
-  logic        [ PORTS-1:0] req_ready;
-  ps_req_t     [ PORTS-1:0] req;
-  logic        [ PORTS-1:0] rsp_valid;
-  ps_rsp_t     [ PORTS-1:0] rsp;
+  logic                      clk;
+  logic                      rst_n;
+  logic                      in_valid;
+  logic                      in_ready;
+  fit_out_t                  in_entry;
+  slot_desc_t  [  SLOTS-1:0] desc;
+  logic                      close_valid;
+  logic        [ SLOT_W-1:0] close_slot;
+  logic                      stop_valid;
+  logic        [FRAME_W-1:0] stop_frame;
+  logic                      stop_empty;
+  logic        [  PORTS-1:0] req_valid;
+  logic        [  PORTS-1:0] req_ready;
+  ps_req_t     [  PORTS-1:0] req;
+  logic        [  PORTS-1:0] rsp_valid;
+  ps_rsp_t     [  PORTS-1:0] rsp;
 
-  logic                     port_valid    [PORTS];
-  ps_req_t                  port_req      [PORTS];
+  logic                      port_valid       [PORTS];
+  ps_req_t                   port_req         [PORTS];
 
-  int unsigned              cycle;
-  int unsigned              errors;
-  int unsigned              checks;
-  int unsigned              max_wait      [PORTS];
-  int unsigned              dropped_sets;
-  int unsigned              total_walked;
+  int unsigned               cycle;
+  int unsigned               errors;
+  int unsigned               checks;
+  int unsigned               max_wait         [PORTS];
+  int unsigned               dropped_sets;
+  int unsigned               total_walked;
 
   // Expected contents per slot
-  int unsigned              exp_frame     [SLOTS];
-  int unsigned              exp_width     [SLOTS];
-  int unsigned              exp_height    [SLOTS];
-  int unsigned              exp_count     [SLOTS];
-  link_t                    exp_link      [SLOTS];
-  fit_eof_t                 exp_eof       [SLOTS];
-  int unsigned              exp_x         [SLOTS] [MAX_PARTICLES];
-  int unsigned              exp_y         [SLOTS] [MAX_PARTICLES];
-  int unsigned              exp_amp       [SLOTS] [MAX_PARTICLES];
-  bit                       exp_sat       [SLOTS] [MAX_PARTICLES];
-  bit                       exp_fallback  [SLOTS] [MAX_PARTICLES];
-  bit                       exp_set       [SLOTS] [MAX_PARTICLES];
+  int unsigned               exp_frame        [SLOTS];
+  int unsigned               exp_width        [SLOTS];
+  int unsigned               exp_height       [SLOTS];
+  int unsigned               exp_count        [SLOTS];
+  link_t                     exp_link         [SLOTS];
+  fit_eof_t                  exp_eof          [SLOTS];
+  int unsigned               exp_x            [SLOTS] [MAX_PARTICLES];
+  int unsigned               exp_y            [SLOTS] [MAX_PARTICLES];
+  int unsigned               exp_amp          [SLOTS] [MAX_PARTICLES];
+  bit                        exp_sat          [SLOTS] [MAX_PARTICLES];
+  bit                        exp_fallback     [SLOTS] [MAX_PARTICLES];
+  bit                        exp_set          [SLOTS] [MAX_PARTICLES];
 
   // Frame progress
-  fit_out_t                 entries       [    $];
-  int unsigned              sent_frames;
-  int unsigned              closed_frames;
-  int unsigned              walked_frames;
-  int unsigned              close_queue   [    $];
-  bit                       stop_traffic;
+  fit_out_t                  entries          [    $];
+  int unsigned               sent_frames;
+  int unsigned               closed_frames;
+  int unsigned               walked_frames;
+  int unsigned               close_queue      [    $];
+  bit                        stop_traffic;
+
+  // Expected run ends, frame closed last or -1 for a run that closed none
+  int                        exp_stops        [    $];
+  int unsigned               stops_seen;
+  int unsigned               empty_stops_seen;
+  int unsigned               closes_at_stop;
+  int unsigned               set_reads;
 
   apv_pstore #(
       .MAX_WIDTH    (MAX_WIDTH),
@@ -86,6 +96,9 @@ module apv_pstore_tb;
       .o_desc       (desc),
       .o_close_valid(close_valid),
       .o_close_slot (close_slot),
+      .o_stop_valid (stop_valid),
+      .o_stop_frame (stop_frame),
+      .o_stop_empty (stop_empty),
       .i_req_valid  (req_valid),
       .o_req_ready  (req_ready),
       .i_req        (req),
@@ -218,7 +231,16 @@ module apv_pstore_tb;
     entry.kind = ENTRY_EOF;
     entry.payload[FIT_EOF_W-1:0] = eof;
     entries.push_back(entry);
-    if ($urandom_range(3) == 0) entries.push_back('{kind: ENTRY_STOP, payload: '0});
+
+    // End the run after some frames, now and then twice so that the second run is empty
+    if ($urandom_range(3) == 0) begin
+      entries.push_back('{kind: ENTRY_STOP, payload: '0});
+      exp_stops.push_back(int'(frame));
+      if ($urandom_range(3) == 0) begin
+        entries.push_back('{kind: ENTRY_STOP, payload: '0});
+        exp_stops.push_back(-1);
+      end
+    end
   endtask
 
   // Offer entries with random gaps, holding each until it is taken
@@ -471,6 +493,64 @@ module apv_pstore_tb;
     join
   endtask
 
+  // One access that also gives the cycle it was accepted in
+  task automatic access_timed(input int unsigned port, input ps_op_e op, input int unsigned slot,
+                              input int unsigned addr, output ps_rsp_t result,
+                              output int unsigned accepted);
+    port_valid[port] = 1'b1;
+    port_req[port]   = '{op: op, slot: SLOT_W'(slot), addr: PART_W'(addr)};
+    #1;
+    while (!req_ready[port]) begin
+      @(negedge clk);
+      #1;
+    end
+    accepted = cycle;
+    @(negedge clk);
+    port_valid[port] = 1'b0;
+    result = '0;
+    if (op == PS_SET) return;
+    @(negedge clk);
+    result = rsp[port];
+  endtask
+
+  // A set must be seen by a linked read accepted in any later cycle
+  task automatic set_then_read(input int unsigned slot);
+    for (int trial = 0; trial < 8; trial++) begin
+      int unsigned index = $urandom_range(exp_count[slot] - 1);
+      int unsigned set_port = $urandom_range(PORTS - 1);
+      int unsigned read_port = (set_port + 1 + $urandom_range(PORTS - 2)) % PORTS;
+      int unsigned set_cycle;
+      int unsigned read_cycle;
+      ps_rsp_t     result;
+      ps_rsp_t     ignored;
+      fork
+        access_timed(set_port, PS_SET, slot, index, ignored, set_cycle);
+        begin
+          // Offer the read in the same cycle or in the one after
+          if (trial % 2 == 1) @(negedge clk);
+          access_timed(read_port, PS_LINKED, slot, index, result, read_cycle);
+        end
+      join
+      checks++;
+      if (read_cycle > set_cycle) begin
+        set_reads++;
+        if (!result.linked) begin
+          fail($sformatf(
+               "slot %0d record %0d set in cycle %0d, read clear in cycle %0d",
+               slot,
+               index,
+               set_cycle,
+               read_cycle
+               ));
+        end
+      end else if (result.linked != exp_set[slot][index]) begin
+        fail($sformatf(
+             "slot %0d record %0d read before its set gave %0b", slot, index, result.linked));
+      end
+      exp_set[slot][index] = 1'b1;
+    end
+  endtask
+
   // Walk one closed frame with all three ports
   task automatic walk_frame(input int unsigned frame);
     int unsigned slot = frame % SLOTS;
@@ -488,6 +568,7 @@ module apv_pstore_tb;
       end
     end
     if (exp_count[slot] > 0) begin
+      set_then_read(slot);
       fork
         burst(0, slot);
         burst(1, slot);
@@ -505,6 +586,43 @@ module apv_pstore_tb;
       end
       close_queue.push_back(closed_frames);
       closed_frames++;
+    end
+  end
+
+  // Follow run ends: each comes after the close of its last frame and before the next close
+  always @(negedge clk) begin
+    if (rst_n && stop_valid) begin
+      int expected;
+      stops_seen++;
+      if (exp_stops.size() == 0) begin
+        fail("run end that was never sent");
+      end else begin
+        expected = exp_stops.pop_front();
+        if (expected < 0) begin
+          empty_stops_seen++;
+          if (!stop_empty || closed_frames != closes_at_stop) begin
+            fail($sformatf(
+                 "empty run ended with empty %0b after %0d closes",
+                 stop_empty,
+                 closed_frames - closes_at_stop
+                 ));
+          end
+        end else if (stop_empty || int'(stop_frame) != expected
+                     || int'(closed_frames) != expected + 1) begin
+          fail($sformatf(
+               "run end frame %0d empty %0b after %0d closes, expected frame %0d",
+               stop_frame,
+               stop_empty,
+               closed_frames,
+               expected
+               ));
+        end else if (desc[(expected+1)%SLOTS].state == SLOT_FILLING
+                     && int'(desc[(expected+1)%SLOTS].frame) == expected + 1) begin
+          fail($sformatf("run end after frame %0d came after the next start of frame", expected));
+        end
+      end
+      closes_at_stop = closed_frames;
+      $display("run end: frame %0d, empty %0b", stop_frame, stop_empty);
     end
   end
 
@@ -562,6 +680,8 @@ module apv_pstore_tb;
     end
     rst_n = 1'b1;
     stop_traffic = 1'b0;
+    exp_stops.delete();
+    closes_at_stop = 0;
     sent_frames = 0;
     closed_frames = 0;
     walked_frames = 0;
@@ -576,7 +696,10 @@ module apv_pstore_tb;
     fork
       access (0, PS_HEAD, 1, 0, result);
       begin
+        // A run end before any frame closed is empty
+        exp_stops.push_back(-1);
         make_frame(0, STYLE_SMALL);
+        entries.push_front('{kind: ENTRY_STOP, payload: '0});
         send_entries(0);
         sent_frames = 1;
       end
@@ -600,6 +723,10 @@ module apv_pstore_tb;
     stop_traffic = 1'b0;
     dropped_sets = 0;
     total_walked = 0;
+    stops_seen = 0;
+    empty_stops_seen = 0;
+    closes_at_stop = 0;
+    set_reads = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_entry = '0;
@@ -625,6 +752,11 @@ module apv_pstore_tb;
     end
     $display("%0d sets met a filling slot and were dropped", dropped_sets);
     if (dropped_sets == 0) fail("no set met a filling slot");
+    $display("%0d run ends, %0d of them empty, %0d reads after a set", stops_seen,
+             empty_stops_seen, set_reads);
+    if (exp_stops.size() != 0) fail($sformatf("%0d run ends never came", exp_stops.size()));
+    if (empty_stops_seen == 0 || stops_seen == empty_stops_seen) fail("run ends not covered");
+    if (set_reads == 0) fail("no read followed a set");
     $display("apv_pstore_tb: %0d frames walked, %0d checks, %0d errors", total_walked, checks,
              errors);
     if (errors == 0) $display("PASS apv_pstore_tb");
