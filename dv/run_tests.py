@@ -32,7 +32,7 @@ STAT_REGISTERS = (
 )
 KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cycles", "drain",
          "reset_beat", "reset_record", "poll", "compare", "batches", "first_cycle",
-         "host_stall_record", "host_stall_cycles")
+         "host_stall_record", "host_stall_cycles", "check_peaks")
 COMPARE_MODES = ("exact", "accounting")
 TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS")
 
@@ -111,7 +111,7 @@ def write_peaks(model_dir, path):
     path.write_text("".join(f"{frame['number']} {len(frame['peaks'])}\n" for frame in frames))
 
 
-def write_stat_expectations(model_dir, case_dir, timing_free=False):
+def write_stat_expectations(model_dir, case_dir, timing_free=False, numbering_free=False):
     """Counters the testbench reads back at the end, from the model's own counts."""
     path = case_dir / "stat_expected.txt"
     for line in (model_dir / "regs.txt").read_text().splitlines():
@@ -135,6 +135,9 @@ def write_stat_expectations(model_dir, case_dir, timing_free=False):
         "STAT_LATE": 0,
         "STAT_DROP_LATE": 0,
     }
+    if numbering_free:
+        path.write_text("# frame numbers depend on timing, so no counter is compared with the model\n")
+        return
     registers = [(addr, name) for addr, name in STAT_REGISTERS if not timing_free or name in TIMING_FREE]
     path.write_text("".join(f"{addr:02x} {values[name]} {name}\n" for addr, name in registers))
 
@@ -176,7 +179,8 @@ def run_case(name, build, sim, timeout):
         write_peaks(model_dir, case_dir / "peaks_after_reset.txt")
     try:
         write_peaks(case_dir, case_dir / "peaks.txt")
-        write_stat_expectations(model_dir, case_dir, knobs.get("compare") == "accounting")
+        write_stat_expectations(model_dir, case_dir, knobs.get("compare") == "accounting",
+                                knobs.get("check_peaks", 1) == 0)
     except (KeyError, ValueError, IndexError) as error:
         return outcome(False, f"model.json has no usable counts: {error!r}")
 

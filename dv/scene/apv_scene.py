@@ -46,10 +46,15 @@ class Population:
         self.diameter = np.zeros(0)
         self.ident = np.zeros(0, dtype=np.int64)
         self.kind = np.zeros(0, dtype=np.int8)
+        self.first = np.zeros(0, dtype=np.int64)
+        self.last = np.zeros(0, dtype=np.int64)
 
-    def add(self, x, y, amplitude, diameter, kind, vx=None, vy=None):
+    def add(self, x, y, amplitude, diameter, kind, vx=None, vy=None, frames=None):
         count = len(x)
         zeros = np.zeros(count)
+        first, last = frames if frames is not None else (0, 1 << 30)
+        self.first = np.concatenate([self.first, np.full(count, first, dtype=np.int64)])
+        self.last = np.concatenate([self.last, np.full(count, last, dtype=np.int64)])
         self.x = np.concatenate([self.x, x])
         self.y = np.concatenate([self.y, y])
         self.vx = np.concatenate([self.vx, zeros if vx is None else vx])
@@ -166,6 +171,7 @@ class Scene:
         self.domain_x = (-margin, width - 1 + margin)
         self.domain_y = (-margin, height - 1 + margin)
         self.population = Population()
+        self.frame = 0
         self.backgrounds = []
         self.seed_particles()
         for feature in scene.get("features", []):
@@ -268,6 +274,7 @@ class Scene:
             draw_range(self.rng, amplitude, count),
             draw_range(self.rng, diameter, count),
             kind=FIXED,
+            frames=feature.get("frames"),
         )
 
     def step(self):
@@ -325,6 +332,9 @@ class Scene:
                     level += amount * np.exp(-((lines - feature["row"]) ** 2) / (2 * sigma**2))
         return level
 
+    def shown(self):
+        return (self.population.first <= self.frame) & (self.frame <= self.population.last)
+
     def render(self, rows):
         """Raw codes of one frame, rows x width, with the particles integrated over each pixel."""
         population = self.population
@@ -332,7 +342,8 @@ class Scene:
         half = int(math.ceil(3 * sigma.max() + 1)) if len(sigma) else 1
         signal = np.zeros((rows + 2 * half, self.width + 2 * half))
         inside = (
-            (population.x > -half)
+            self.shown()
+            & (population.x > -half)
             & (population.x < self.width - 1 + half)
             & (population.y > -half)
             & (population.y < rows - 1 + half)
@@ -371,7 +382,8 @@ class Scene:
     def truth(self, sensor_frame):
         population = self.population
         seen = (
-            (population.x >= -0.5)
+            self.shown()
+            & (population.x >= -0.5)
             & (population.x < self.width - 0.5)
             & (population.y >= -0.5)
             & (population.y < self.height - 0.5)
@@ -470,6 +482,96 @@ def touched_registers(spec):
     return [name for name in regs.SHADOWED if name in names]
 
 
+def beat_index(at, frame_start, line_length):
+    if isinstance(at, int):
+        return at
+    frame = at["frame"]
+    return frame_start[frame] + at.get("line", 0) * line_length[frame] + at.get("beat", 0)
+
+
+def register_address(name_or_address):
+    if isinstance(name_or_address, str):
+        return regs.ADDRESS[name_or_address]
+    return int(name_or_address)
+
+
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+
+
+def bus_operations(case, fields, frame_start, line_length):
+    """Register accesses as (beat, kind, address, data, extra) in the order the testbench makes them.
+
+    W is a write (extra is the strobe), S a write accepted in the cycle of the beat itself, R a read
+    (data is the expected value, extra the compared bits) and I a wait for o_irq at level data.
+    """
+    program_at = int(case.get("program_at", 0))
+    program = regs.SHADOWED[1:] + (regs.SHADOWED[:1] if "program_at" not in case else ())
+    shadow = regs.RegisterFile()
+    items = [(program_at, 0, {"program": name}) for name in program]
+    for item in case.get("writes", []):
+        index = beat_index(item["at"], frame_start, line_length)
+        items.append((index, 1 if item.get("sof") else 0, item))
+    items.sort(key=lambda entry: (entry[0], entry[1]))
+
+    # Follow the shadow set in stream order, so reads and merged writes see every earlier write
+    operations = []
+    for index, _, item in items:
+        placed = []
+        if "program" in item:
+            address = regs.ADDRESS[item["program"]]
+            placed.append((index, "W", address, regs.register_value(fields, item["program"]), 0xF))
+        elif "set" in item:
+            current = dict(shadow.shadow)
+            current.update(update_fields({}, item["set"]))
+            registers = touched_registers(item["set"])
+            if item.get("sof") and len(registers) != 1:
+                raise ValueError("a write placed on a beat sets fields of one register only")
+            for register in registers:
+                kind = "S" if item.get("sof") else "W"
+                placed.append((index, kind, regs.ADDRESS[register], regs.register_value(current, register), 0xF))
+        elif "addr" in item:
+            kind = "S" if item.get("sof") else "W"
+            placed.append((index, kind, register_address(item["addr"]), int(item["data"]), int(item.get("strb", 0xF))))
+        elif "read" in item:
+            address = register_address(item["read"])
+            expect = item.get("expect")
+            if expect is None:
+                register = regs.REGISTER_AT.get(address & 0xFC)
+                if register not in ("ID", "IRQ_ENABLE") + regs.SHADOWED:
+                    raise ValueError(f"a read of {register} needs an expect value")
+                expect = shadow.read(address & 0xFC)
+            placed.append((index, "R", address, int(expect), int(item.get("mask", 0xFFFFFFFF))))
+        elif "irq" in item:
+            placed.append((index, "I", 0, int(item["irq"]), 0))
+        else:
+            raise ValueError(f"register access not understood: {item}")
+        for _, kind, address, data, strobe in placed:
+            if kind in "WS":
+                shadow.write(address & 0xFC, data, strobe)
+        operations.extend(placed)
+    return operations
+
+
+def model_writes(operations):
+    """The writes as the model sees them: aligned, merged over the strobes, and a write placed on
+    a beat moved after it, because a write in the cycle of a start of frame misses that commit."""
+    shadow = regs.RegisterFile()
+    writes = []
+    for index, kind, address, data, extra in operations:
+        if kind not in "WS":
+            continue
+        word = address & 0xFC
+        register = regs.REGISTER_AT.get(word)
+        if register in regs.SHADOWED:
+            mask = strobe_mask(extra)
+            data = (regs.register_value(shadow.shadow, register) & ~mask) | (data & mask)
+        shadow.write(word, data)
+        writes.append((index + 1 if kind == "S" else index, word, data))
+    writes.sort(key=lambda write: write[0])
+    return writes
+
+
 def build(case, out_dir):
     name = case["name"]
     register_spec = case.get("registers", {})
@@ -495,6 +597,7 @@ def build(case, out_dir):
     for frame in range(scene.frames):
         if frame:
             scene.step()
+        scene.frame = frame
         if frame in changes:
             scene.width = int(changes[frame].get("width", scene.width))
             scene.height = int(changes[frame].get("height", scene.height))
@@ -514,34 +617,28 @@ def build(case, out_dir):
         if frame % 8 == 7 or frame == scene.frames - 1:
             log(f"{name}: rendered frame {frame}, {len(beats)} beats so far")
 
-    # Program every shadow register and the run bit before the first beat
-    writes = [(0, address, data) for address, data in regs.writes_for(fields)]
-    for item in case.get("writes", []):
-        at = item["at"]
-        if isinstance(at, int):
-            index = at
-        else:
-            index = frame_start[at["frame"]] + at.get("line", 0) * line_length[at["frame"]] + at.get("beat", 0)
-        if "addr" in item:
-            writes.append((index, int(item["addr"]), int(item["data"])))
-            continue
-        fields = update_fields(fields, item["set"])
-        for register in touched_registers(item["set"]):
-            writes.append((index, regs.ADDRESS[register], regs.register_value(fields, register)))
-    writes.sort(key=lambda write: write[0])
-
-    # Write the case folder
+    # Place the register accesses, then write the case folder
+    operations = bus_operations(case, fields, frame_start, line_length)
+    writes = model_writes(operations)
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "beats.txt"), "w") as handle:
         handle.write("".join(f"{tdata:010x} {tuser} {tlast}\n" for tdata, tuser, tlast in beats))
     with open(os.path.join(out_dir, "regs.txt"), "w") as handle:
         handle.write("".join(f"{index} {address:02x} {data:08x}\n" for index, address, data in writes))
+    with open(os.path.join(out_dir, "actions.txt"), "w") as handle:
+        handle.write("".join(f"{index} {kind} {address:02x} {data:08x} {extra:08x}\n"
+                             for index, kind, address, data, extra in operations))
+    reason = case.get("tb", {}).get("compare_reason")
+    if reason:
+        with open(os.path.join(out_dir, "compare_reason.txt"), "w") as handle:
+            handle.write(" ".join(str(reason).split()) + "\n")
 
     # Leave linking time after each frame unless the case sets its own blanking
     knobs = dict(TB_DEFAULTS)
     busiest = max(len(part["id"]) for part in truth)
     knobs["vblank"] = LINK_CYCLES_PER_PARTICLE * busiest + 1000
     knobs.update(case.get("tb", {}))
+    knobs.pop("compare_reason", None)
     knobs["seed"] = named_seed(knobs.get("seed", name)) if isinstance(knobs.get("seed", name), str) else knobs["seed"]
     if "max_cycles" not in knobs:
         stretch = 100 / max(100 - float(knobs["stall_pct"]), 1)

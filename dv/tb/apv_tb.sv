@@ -228,6 +228,7 @@ module apv_tb;
     int host_stall_cycles;
     int reason_fd;
     bit comparable;
+    int check_peaks;
 
     // Read the knobs
     if (!$value$plusargs("case_dir=%s", case_dir)) begin
@@ -258,6 +259,7 @@ module apv_tb;
     if (!$value$plusargs("first_cycle=%d", first_cycle)) first_cycle = 0;
     if (!$value$plusargs("host_stall_record=%d", host_stall_record)) host_stall_record = 0;
     if (!$value$plusargs("host_stall_cycles=%d", host_stall_cycles)) host_stall_cycles = 0;
+    if (!$value$plusargs("check_peaks=%d", check_peaks)) check_peaks = 1;
     if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
     if ($test$plusargs("trace")) begin
       $dumpfile("apv_tb.fst");
@@ -275,7 +277,8 @@ module apv_tb;
     axil = new(axil_if);
     reset = new(reset_if, axil);
     scoreboard = new({case_dir, "/expected.txt"}, dump_path);
-    scoreboard.accounting.load_peaks({case_dir, "/peaks.txt"});
+    if (check_peaks != 0) scoreboard.accounting.load_peaks({case_dir, "/peaks.txt"});
+    else note("accounting: frame numbers depend on timing, so peaks are not compared with the model");
     if (compare == "accounting") begin
       reason = "the case sets compare=accounting";
       reason_fd = $fopen({case_dir, "/compare_reason.txt"}, "r");

@@ -38,6 +38,7 @@ class apv_tb_accounting;
 
   // Totals
   int batches;
+  int first_batch_frame;
   int last_batch_frame;
   int frames_checked;
   int peaks_checked;
@@ -229,6 +230,10 @@ class apv_tb_accounting;
     late = beat0[56];
     skipped = beat0[57];
 
+    if (batches == 0 && first_batch_frame >= 0 && frame != first_batch_frame) begin
+      violation(frame, $sformatf("first EOB carries frame %0d, expected %0d with frames numbered from 0",
+                                 frame, first_batch_frame));
+    end
     if (last_batch_frame >= 0 && frame != last_batch_frame + 1) begin
       violation(frame, $sformatf("EOB frame %0d follows EOB frame %0d", frame, last_batch_frame));
     end
@@ -249,10 +254,21 @@ class apv_tb_accounting;
     if (skipped && batch_trk + batch_new > 0) violation(frame, "a skipped linking sent TRK or NEW records");
 
     // Stored, detection and link drop counts
-    stored[frame] = int'(beat1[15:0]);
-    detection_drops[frame] = int'(beat0[31:16]);
     link_drops[previous] = int'(beat0[15:0]);
     if (stored.exists(previous)) check_frame(previous);
+
+    // The last batch of a run ends every track and counts an empty stand-in frame, whose number
+    // the first frame of the next run takes
+    if (beat0[58]) begin
+      if (live.size() != 0) violation(frame, $sformatf("%0d tracks still live after the stop batch", live.size()));
+      note($sformatf("accounting: run ends with the batch of frame %0d", frame));
+      batches++;
+      last_batch_frame = frame;
+      end_batch();
+      return;
+    end
+    stored[frame] = int'(beat1[15:0]);
+    detection_drops[frame] = int'(beat0[31:16]);
     if (peaks.exists(frame) && detection_drops[frame] != SATURATED) begin
       if (peaks[frame] != stored[frame] + detection_drops[frame]) begin
         violation(frame, $sformatf("%0d peaks detected, but %0d stored plus %0d detection drops",

@@ -34,6 +34,7 @@ class apv_tb_scoreboard;
     expected_beat0.delete();
     expected_beat1.delete();
     expected_batches = 0;
+    accounting.first_batch_frame = -1;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", path));
     forever begin
@@ -45,7 +46,10 @@ class apv_tb_scoreboard;
       end
       expected_beat0.push_back(beat0);
       expected_beat1.push_back(beat1);
-      if (beat0[63:60] == 4'd4) expected_batches++;
+      if (beat0[63:60] == 4'd4) begin
+        if (expected_batches == 0) accounting.first_batch_frame = int'(beat0[55:32]);
+        expected_batches++;
+      end
     end
     $fclose(fd);
     if (batches_override >= 0) expected_batches = batches_override;
@@ -68,8 +72,8 @@ class apv_tb_scoreboard;
          "scoreboard: %0d records matched before the reset, now comparing with %s", received, path
          ));
     received = 0;
-    load(path);
     accounting.clear();
+    load(path);
   endfunction
 
   function int expected_count();
