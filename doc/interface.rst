@@ -44,7 +44,7 @@ Sensor stream
 
 A frame is ``height`` lines of ``width/4`` beats each. The first beat of a frame carries ``tuser``, and the last beat of every line carries ``tlast``. The sensor may insert idle cycles anywhere, and no blanking is needed between lines or frames. ``o_pix_tready`` is high in every cycle outside reset, so the block never back-pressures the sensor. Whatever the block cannot hold is dropped and counted.
 
-The block takes the register values for a frame at its start-of-frame beat. If ``CTRL.run`` is 0 at that beat, the whole frame is ignored. Frames that are processed are numbered from 0 after reset, in 24 bits that wrap.
+The block takes the register values for a frame at its start-of-frame beat. If ``CTRL.run`` is 0 at that beat, the whole frame is ignored: its beats are discarded unchecked up to the next start of frame, and no input error is counted for them. An ignored start of frame still commits the shadow registers. Frames that are processed are numbered from 0 after reset, in 24 bits that wrap.
 
 Malformed input is handled as follows. Each case raises ``STAT_INPUT_ERR`` by one and sets the input error interrupt.
 
@@ -128,7 +128,7 @@ The batch of linking k contains, in this order:
 #. END records with reason stop, in track slot order, after the last linking before a stop.
 #. One EOB record.
 
-Batches leave in linking order. The batch whose EOB carries frame k+1 holds the TRK records of frame k+1 and the NEW records of frame k, because a birth needs frames k, k+1 and k+2. So NEW records leave three frames behind the sensor, and a host that needs every record of frame f waits for the EOB of frame f+1. Every detected particle of a frame leaves exactly once: as TRK, as NEW, or in a drop count. For frame f, the particles stored equal TRK records with frame f (batch f-1), plus NEW records with frame f (batch f), plus the link drops of frame f (batch f).
+The first frame of a run has no batch before it, so its particles leave as NEW records or link drops only. The last batch of a run, with the stop bit, carries frame L+1 of the empty stand-in frame and a stored count of 0, and the next run's first frame takes the same number L+1. Batches leave in linking order. The batch whose EOB carries frame k+1 holds the TRK records of frame k+1 and the NEW records of frame k, because a birth needs frames k, k+1 and k+2. So NEW records leave three frames behind the sensor, and a host that needs every record of frame f waits for the EOB of frame f+1. Every detected particle of a frame leaves exactly once: as TRK, as NEW, or in a drop count. For frame f, the particles stored equal TRK records with frame f (batch f-1), plus NEW records with frame f (batch f), plus the link drops of frame f (batch f).
 
 Registers
 ---------

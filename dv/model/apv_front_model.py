@@ -378,6 +378,12 @@ def run_front_end(beats, reg_writes, max_particles=8192, max_width=1280, max_hei
                 epoch += 1
                 epoch_has_frame = False
             current = OpenFrame(active, index)
+            if not active["run"]:
+                # Discard a frame taken with run 0 unchecked, up to the next start of frame
+                ignored_frames += 1
+                current = None
+                stray_armed = False
+                continue
         elif current is None:
             if stray_armed:
                 input_errors += 1

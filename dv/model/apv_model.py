@@ -100,7 +100,8 @@ def main():
     progress(f"{len(beats)} beats, {len(writes)} register writes")
 
     # Run the front end
-    frames = run_front_end(beats, writes, max_particles=args.max_particles)
+    front_stats = {}
+    frames = run_front_end(beats, writes, max_particles=args.max_particles, stats=front_stats)
     stored = sum(len(frame.particles) for frame in frames)
     progress(f"front end: {len(frames)} frames, {stored} particles stored ({time.monotonic() - started:.1f} s)")
 
@@ -120,6 +121,7 @@ def main():
         "batches": model.batches,
         "stats": model.stats,
         "records": len(records),
+        "input_errors": front_stats.get("input_errors", 0),
     }
     with open(os.path.join(args.case_dir, "model.json"), "w") as handle:
         json.dump(summary, handle, default=to_json)

@@ -158,7 +158,7 @@ class RegisterFile:
     def write(self, address, data, strobe=0xF):
         """Return the AXI response, 0 OKAY or 2 SLVERR."""
         register = REGISTER_AT.get(address & 0xFC)
-        if register is None or address & 3:
+        if register is None:
             return 2
         mask = 0
         for byte in range(4):
