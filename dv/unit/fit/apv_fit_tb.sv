@@ -13,6 +13,7 @@ module apv_fit_tb
   localparam int unsigned JUNK = 2;
   localparam int unsigned FILL_PAUSE = 400;
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
+  localparam int unsigned RUN_LIMIT_CYCLES = 4_000_000;
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
@@ -246,6 +247,16 @@ module apv_fit_tb
       entry_valid <= '0;
     end
   endtask
+
+  // Stop a run that hangs anywhere
+  // The stimulus waits on the FIFO fill level and on the expected count, so a fault there
+  // would otherwise hang the test before the drain time-out starts.
+  initial begin
+    repeat (RUN_LIMIT_CYCLES) @(posedge clk);
+    fail($sformatf("watchdog, the run did not end within %0d cycles", RUN_LIMIT_CYCLES));
+    $display("FAIL apv_fit_tb: watchdog after %0d cycles, %0d errors", RUN_LIMIT_CYCLES, errors);
+    $finish;
+  end
 
   // Run the whole stimulus
   initial begin
