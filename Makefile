@@ -56,6 +56,8 @@ help:
 	@echo "  formal      SymbiYosys proofs (dv/formal/*/formal.mk)"
 	@echo "  synth       synthesis and timing (syn/synth.mk)"
 	@echo "  measure     target measurements, outside CI (dv/measure/measure.mk)"
+	@echo "  mutants     the 30 planted faults against their tests (dv/mutants)"
+	@echo "  coverage    line, branch and cover-point coverage (dv/coverage)"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
 
 # File list
@@ -163,6 +165,8 @@ include syn/synth.mk
 
 # Target measurements, outside CI
 -include dv/measure/measure.mk
+
+# Mutant testing, make mutants
 -include dv/mutants/mutants.mk
 
 # Code coverage, make coverage
