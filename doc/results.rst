@@ -1,0 +1,179 @@
+Arua-PTV measured results
+=========================
+
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 20 10
+
+   * - Target
+     - Required
+     - Measured
+     - Make target
+     - Outcome
+   * - Fit precision
+     - 99.9% of fits within 1/32 pixel of the float64 estimator
+     - 100.000% of 38,677 fits, worst error 0.0229 pixel
+     - ``measure-fit-precision``
+     - met
+   * - Fit accuracy
+     - RMS error under 0.05 pixel
+     - 0.0131 pixel over 25,877 fits
+     - ``measure-fit-accuracy``
+     - met
+   * - Fit against ``curve_fit``
+     - every fit within 1/16 pixel per axis
+     - 25,709 of 25,709 fits, worst difference 0.0330 pixel
+     - ``measure-fit-scipy``
+     - passed
+   * - Link correctness, 10 pixels a frame
+     - at least 99% of links correct
+     - 99.216% of 131,825 links (98.940% against ``truth.npz`` alone)
+     - ``measure-link``
+     - met
+   * - Link correctness, 20 pixels a frame
+     - for information
+     - 95.310% of 126,523 links
+     - ``measure-link-20``
+     - measured
+   * - Linking time
+     - at most 400,000 cycles a frame
+     - 311,947 cycles in the longest linking, 239,797 with 8,170 live tracks
+     - ``measure-linktime``
+     - met
+
+In every run the records of the RTL matched the reference model bit for bit, the STAT counters matched the model's counts, and the exactly-once accounting of the testbench held on every frame that it could close. The model has no late path, so no linking reached its deadline at the sensor timing given below.
+
+Running a measurement
+---------------------
+
+You run a measurement with its make target::
+
+    make measure-link BUILD=build
+
+The target builds the testbench in ``$(BUILD)/sim`` when it is out of date, writes the scene into ``$(BUILD)/measure/<case>``, runs the reference model and then runs the testbench with ``+dump_records``. The script reports progress while the simulation runs and then prints its figure against the target. It exits non-zero when the figure misses the target or when the measurement cannot run. A simulation that fails is never a pass, so the script then prints the figure of the records received so far as partial and fails. ``make measure`` runs all six targets one after another.
+
+Note that the targets share the testbench binary of their build folder. Do not run two of them at once on one folder, because each may rebuild it.
+
+=========================  ============================  =========
+Make target                Case                          Run time
+=========================  ============================  =========
+``measure-fit-precision``  ``fit_precision``             2.5 min
+``measure-fit-accuracy``   ``fit_accuracy``              2.5 min
+``measure-fit-scipy``      ``fit_accuracy``              3.5 min
+``measure-link``           ``link_correct_vortex_10``    6.5 min
+``measure-link-20``        ``link_correct_vortex_20``    7 min
+``measure-linktime``       ``link_time_rotating``        3 min
+=========================  ============================  =========
+
+The run times are wall-clock times with the six targets running side by side on a lightly loaded eight-core machine, without the testbench build, which adds one to two minutes. On a busy machine they took up to five times as long.
+
+Conditions
+----------
+
+The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64).
+
+============================  ======  ===========================  =======  ============  ==========  =========
+Case                          Frames  Flow (pixels a frame)        Density  Diameter      Amplitude   Noise
+============================  ======  ===========================  =======  ============  ==========  =========
+``fit_precision``             6       uniform, (0.61, 0.37)        0.006    2 to 5        40 to 950   yes
+``fit_accuracy``              6       uniform, (0.43, 0.29)        0.004    2.5 to 4      50 to 900   none
+``link_correct_vortex_10``    22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4      150 to 800  yes
+``link_correct_vortex_20``    22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4      150 to 800  yes
+``link_time_rotating``        8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
+============================  ======  ===========================  =======  ============  ==========  =========
+
+Density is in particles per pixel and diameter in pixels. Noise means shot and read noise.
+
+Fit precision
+-------------
+
+The fit scenes move slowly and uniformly, so nearly every particle is linked and leaves as a TRK or NEW record. Each TRK and NEW record is placed on the detected peak of its frame in the model's peak list, which is the one peak pixel within half a pixel of the record on both axes. The record is then compared with the float64 three-point Gaussian estimate on the same five black-subtracted pixels. A fit meets the target when both of its coordinates are within 1/32 pixel of the estimate. Saturated and border peaks are left out, and a record that cannot be placed on exactly one peak fails the measurement.
+
+Frames 0 to 4 of the scene hold 39,057 peaks, and the RTL sent a TRK or NEW record for all but 68 of them. Of the 38,989 records, 312 lie on a saturated or border peak and the other 38,677 were measured.
+
+=================================  =================
+Figure                             Value
+=================================  =================
+Fits within 1/32 pixel             38,677 (100.000%)
+Fits outside                       0
+Worst error on one axis            0.0229 pixel
+Records not placed on a peak       0
+=================================  =================
+
+Fit accuracy
+------------
+
+Each TRK and NEW record without the fallback flag is matched with the nearest ground-truth particle of its frame within 1.5 pixels. The figure is the root mean square of the distance between record and particle, over both axes together. A record with no particle within 1.5 pixels fails the measurement.
+
+The RTL sent 26,120 TRK and NEW records. 243 of them carry the fallback flag, and each of the other 25,877 lies within 1.5 pixels of a particle.
+
+=================================  =================
+Figure                             Value
+=================================  =================
+RMS error, both axes together      0.0131 pixel
+RMS error in x                     0.0092 pixel
+RMS error in y                     0.0092 pixel
+Worst error                        0.0359 pixel
+=================================  =================
+
+Fit against curve_fit
+---------------------
+
+This check does not use the reference model. For each TRK and NEW record of the accuracy scene without the fallback flag, SciPy's ``curve_fit`` fits a pixel-integrated 2D Gaussian (amplitude, centre, width and background) to the 7 x 7 black-subtracted pixels around the record. The check passes when every record lies within 1/16 pixel of the fitted centre on each axis.
+
+The tolerance is set by the errors that both methods are expected to have. On noise-free spots of this size the three-point estimator is within 0.02 pixel of the true centre, because the pixel codes are integers, and the record adds up to 1/64 pixel of rounding and the error of the log table. A least-squares fit over 49 pixels is within about 0.01 pixel. A record more than 1/16 pixel from ``curve_fit`` therefore points to a fault in the fitter, such as a wrong pixel, axis, sign or quotient. Finer errors are left to the precision measurement.
+
+Of the 25,877 unflagged records, the 25,709 whose 7 x 7 window lies inside the frame were fitted, and every fit converged.
+
+=================================  =================
+Figure                             Value
+=================================  =================
+Records within 1/16 pixel          25,709 of 25,709
+Worst difference on one axis       0.0330 pixel
+RMS difference per axis            0.0091 pixel
+=================================  =================
+
+Link correctness
+----------------
+
+Every link that the records make is counted from the first frame on. A link is the step from a track's NEW or TRK point to its next TRK point. Each point is named after the nearest particle of its frame within 1.5 pixels, and a link is correct when both of its points name the same particle. A link with a point that names no particle counts as wrong. Every wrong link is printed with its frame, its track ID and the expected and found particles.
+
+The particles are rebuilt from the case file, checked against ``truth.npz`` and kept up to 4 pixels outside the frame. This is needed because ``truth.npz`` lists only the particles centred inside the frame, whereas a spot centred just outside still lights the border rows and is detected. Against ``truth.npz`` alone, the links of such points name no particle and count as wrong. The first run of ``measure-link`` was judged that way, and the script still prints that figure beside the judged one.
+
+================================================  =================  =================
+Figure                                            10 pixels a frame  20 pixels a frame
+================================================  =================  =================
+Links                                             131,825            126,523
+Correct                                           130,791 (99.216%)  120,589 (95.310%)
+Wrong                                             1,034              5,934
+Wrong, with a point that names no particle        292                282
+Links across a coasting gap                       78                 613
+Correct links across a coasting gap               62                 83
+Correct against ``truth.npz`` alone               98.940%            95.062%
+================================================  =================  =================
+
+At both speeds every point that names no particle lies within 1.5 pixels of the frame edge, where the fit of a spot that the edge cuts is far from its centre. At 10 pixels a frame the wrong links gather at the start. Frame 1, where every track is a fresh nearest-neighbour birth, has 185 of them, and each later frame has between 16 and 107.
+
+Linking time
+------------
+
+With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking after the first is judged, because linking 0 starts with no track and is all births. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the live tracks that the records leave, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
+
+=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
+Linking  Cycles   Claim    Coast and  Update and  Live tracks  Port window  Births  Particles
+                  rounds   end        birth       at start                          of k+1
+=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
+0        476,554  8,183    3          468,366     0            477,005      7,382   8,172
+1        311,947  93,721   8,158      210,066     7,382        312,398      658     8,145
+2        296,590  98,117   9,335      189,136     8,040        297,027      743     8,171
+3        274,430  98,848   9,208      166,372     8,114        274,897      576     8,172
+4        254,328  98,818   9,108      146,400     8,152        254,765      496     8,183
+5        239,797  98,491   9,012      132,292     8,170        240,246      416     8,192
+=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
+
+The longest judged linking is linking 1 with 311,947 cycles, and the last one, with 8,170 live tracks, takes 239,797. The update and birth pass takes most of every linking and gets shorter from one linking to the next, while the claim rounds stay near 98,000 cycles. Linking 0 is not judged, but note that it takes 476,554 cycles, almost a whole frame, because all of its 7,382 tracks are born in it.
