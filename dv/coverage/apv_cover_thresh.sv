@@ -1,0 +1,18 @@
+// Threshold cover points
+
+module apv_cover_thresh
+  import apv_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [LANES-1:0] i_edge_lead,
+    input logic [LANES-1:0] i_edge_lag
+);
+
+  c_edge_lead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_edge_lead);
+
+  c_edge_lag :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_edge_lag);
+
+endmodule
