@@ -212,4 +212,4 @@ Reset clears every control register, counter, slot descriptor, queue pointer and
 Timing-dependent outcomes
 -------------------------
 
-Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds.
+Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds, as long as linking stays fewer than 32 frames behind the latest closed frame.

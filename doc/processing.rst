@@ -121,6 +121,8 @@ Frame schedule
 
 Frame f is stored in slot f mod 4. It closes when its last record and its last bin head are written. Linking k starts when frame k+2 has closed and linking k-1 has finished. The first linking after reset, or after a restart, is linking f0 for the first frame f0 of that run, and no track exists before it. Linking k must finish before frame k+3 closes. If frame k+3 closes first, linking k stops reading the store, every live track that has not yet had its frame-(k+1) outcome ends with END reason late, and the frame-k particles not yet linked are counted as link drops of frame k.
 
+A linking whose frame k or k+1 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late, and its EOB has the late and skipped bits set. Every EOB, including those of late and skipped linkings, reports the stored count of frame k+1 and the link drops of frame k. A frame-(k+1) particle that a late or skipped linking did not report stays an orphan for linking k+1, and if that linking is also late or skipped it is counted there as a link drop of frame k+1. The counts of the last 32 closed frames are kept for this, so the rule holds while linking stays fewer than 32 frames behind the latest closed frame.
+
 Stop, geometry change and restart
 ---------------------------------
 

@@ -140,10 +140,15 @@ module apv_tracks
   logic                      in_claim;
   logic                      in_sweep;
   logic                      in_walk;
+  logic                      k1_reopened;
 
   assign in_claim = phase == PHASE_CLAIM;
   assign in_sweep = phase == PHASE_SWEEP;
-  assign in_walk  = phase == PHASE_WALK;
+  assign in_walk = phase == PHASE_WALK;
+
+  // Watch frame k+1's slot, which a short frame k+4 can reopen while a late walk still drains
+  assign k1_reopened = (i_desc[o_ctx.slot_k1].state != SLOT_CLOSED) ||
+      (i_desc[o_ctx.slot_k1].frame != frame_k1);
 
   apv_tracks_seq u_seq (
       .i_clk         (i_clk),
@@ -264,6 +269,7 @@ module apv_tracks
       .i_rst_n       (i_rst_n),
       .i_start       (walk_start),
       .i_abort       (abort),
+      .i_k1_reopened (k1_reopened),
       .o_busy        (walk_busy),
       .o_idle        (walk_idle),
       .i_slot_k      (o_ctx.slot_k),

@@ -5,7 +5,7 @@ module apv_tracks_seq
   import apv_tracks_pkg::*;
 #(
     parameter int unsigned DRAIN_CYCLES = 8,
-    parameter int unsigned HISTORY = 8
+    parameter int unsigned HISTORY = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +17,9 @@ module apv_tracks_seq
 
     // End of an epoch
     input logic               i_stop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the history index bits name the last frame
     input logic [FRAME_W-1:0] i_stop_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               i_stop_empty,
 
     // Linking context and search control
@@ -151,13 +153,11 @@ module apv_tracks_seq
   link_perf_t                  perf_r;
   link_perf_t                  perf_nxt;
 
-  logic        [  FRAME_W-1:0] history_frame_r      [HISTORY];
   logic        [  COUNT_W-1:0] history_count_r      [HISTORY];
   logic        [ DETECT_W-1:0] history_drops_r      [HISTORY];
   logic        [  HISTORY-1:0] history_valid_r;
   logic        [HISTORY_W-1:0] close_entry;
   logic        [  HISTORY-1:0] last_mark_r;
-  logic        [  FRAME_W-1:0] last_frame_r         [HISTORY];
   logic        [HISTORY_W-1:0] stop_entry;
   logic                        last_k;
   logic                        last_k1;
@@ -200,8 +200,10 @@ module apv_tracks_seq
     return (value == '1) ? value : value + 1'b1;
   endfunction
 
-  // Keep the counts of the last closed frames, because a linking that falls behind can find
-  // its frames overwritten in the store
+  // Keep the counts of the last HISTORY closed frames, because a linking that falls behind
+  // under host back-pressure finds its frames overwritten in the store but must still report
+  // them. Frame numbers close without gaps, so an entry is current while the frame is fewer
+  // than HISTORY frames behind the latest close, and no frame tag is stored.
   assign close_entry = i_desc[close_slot_r].frame[HISTORY_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -214,7 +216,6 @@ module apv_tracks_seq
 
   always_ff @(posedge i_clk) begin
     if (close_seen_r) begin
-      history_frame_r[close_entry] <= i_desc[close_slot_r].frame;
       history_count_r[close_entry] <= i_desc[close_slot_r].count;
       history_drops_r[close_entry] <= DETECT_W'(i_desc[close_slot_r].fifo_drops) +
           DETECT_W'(i_desc[close_slot_r].cap_drops);
@@ -238,12 +239,6 @@ module apv_tracks_seq
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_stop_valid && !i_stop_empty) begin
-      last_frame_r[stop_entry] <= i_stop_frame;
-    end
-  end
-
   // Frames and slots of the next linking
   assign frame_k1 = next_k_r + 1'b1;
   assign frame_k2 = next_k_r + FRAME_W'(2);
@@ -251,18 +246,20 @@ module apv_tracks_seq
   assign slot_k1 = frame_k1[SLOT_W-1:0];
   assign slot_k2 = frame_k2[SLOT_W-1:0];
 
-  // Look frames k and k+1 up, zero once their entries have been reused
+  // Look frames k and k+1 up, zero once they are not closed or their entries were reused
   assign entry_k = next_k_r[HISTORY_W-1:0];
   assign entry_k1 = frame_k1[HISTORY_W-1:0];
-  assign known_k = history_valid_r[entry_k] && (history_frame_r[entry_k] == next_k_r);
-  assign known_k1 = history_valid_r[entry_k1] && (history_frame_r[entry_k1] == frame_k1);
+  assign known_k = history_valid_r[entry_k] && !distance[FRAME_W-1] &&
+      (distance < FRAME_W'(HISTORY));
+  assign known_k1 = history_valid_r[entry_k1] && !distance[FRAME_W-1] &&
+      (distance != '0) && (distance <= FRAME_W'(HISTORY));
   assign count_hist_k = known_k ? history_count_r[entry_k] : '0;
   assign count_hist_k1 = known_k1 ? history_count_r[entry_k1] : '0;
   assign drops_hist_k1 = known_k1 ? history_drops_r[entry_k1] : '0;
 
   // Frames after the last frame of an ended epoch are empty
-  assign last_k = last_mark_r[entry_k] && (last_frame_r[entry_k] == next_k_r);
-  assign last_k1 = last_mark_r[entry_k1] && (last_frame_r[entry_k1] == frame_k1);
+  assign last_k = last_mark_r[entry_k] && known_k;
+  assign last_k1 = last_mark_r[entry_k1] && known_k1;
   assign empty_k1 = last_k;
   assign empty_k2 = last_k || last_k1;
 
@@ -656,10 +653,25 @@ module apv_tracks_seq
       state_r == SEQ_ACCOUNT && !late_r |-> linked <= (EVT_W + 1)'(count_k_r))
   else $error("apv_tracks_seq more frame-k particles linked than stored");
 
+  // Keep the frame of every entry, to check the look-up
+  logic [FRAME_W-1:0] history_frame_r[HISTORY];
+
+  always_ff @(posedge i_clk) begin
+    if (close_seen_r) begin
+      history_frame_r[close_entry] <= i_desc[close_slot_r].frame;
+    end
+  end
+
+  a_history_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (known_k -> history_frame_r[entry_k] == next_k_r) &&
+      (known_k1 -> history_frame_r[entry_k1] == frame_k1))
+  else $error("apv_tracks_seq count history holds the wrong frame");
+
   a_history_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == SEQ_IDLE && may_start |-> known_k && (known_k1 || empty_k1))
-  else $warning("apv_tracks_seq linking fell %0d frames behind, its counts were lost", distance);
+  else $error("apv_tracks_seq linking fell %0d frames behind, its counts were lost", distance);
 
   a_trk_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module apv_tracks_walk
     input  logic              i_rst_n,
     input  logic              i_start,
     input  logic              i_abort,
+    input  logic              i_k1_reopened,
     output logic              o_busy,
     output logic              o_idle,
     input  logic [SLOT_W-1:0] i_slot_k,
@@ -166,12 +167,16 @@ module apv_tracks_walk
     end
   end
 
+  // Drop linked bits that nobody will read. After the deadline frame k is gone, and once frame
+  // k+1's slot is reopened a late set would land on a record of the new frame.
+  assign drop_set   = !set_empty && ((store_stop && (set_out.slot == i_slot_k)) ||
+      (i_k1_reopened && (set_out.slot == i_slot_k1)));
+
   // Arbitrate the port: record chain, then linked bits, then heads
-  assign drop_set   = !set_empty && store_stop && (set_out.slot == i_slot_k);
-  assign want_set   = !set_empty && !drop_set;
-  assign want_head  = bins_left && head_credit && !store_stop;
-  assign grant_rec  = want_rec && part_credit && !store_stop;
-  assign grant_set  = want_set && !grant_rec;
+  assign want_set = !set_empty && !drop_set;
+  assign want_head = bins_left && head_credit && !store_stop;
+  assign grant_rec = want_rec && part_credit && !store_stop;
+  assign grant_set = want_set && !grant_rec;
   assign grant_head = want_head && !grant_rec && !want_set;
 
   always_comb begin
@@ -362,6 +367,11 @@ module apv_tracks_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       store_stop |-> !(o_ps_req_valid && (o_ps_req.op != PS_SET || o_ps_req.slot == i_slot_k)))
   else $error("apv_tracks_walk store access after the deadline");
+
+  a_no_set_after_reopen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_k1_reopened |-> !(o_ps_req_valid && (o_ps_req.slot == i_slot_k1)))
+  else $error("apv_tracks_walk linked bit set in a reopened slot");
 
   a_head_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> !head_full)

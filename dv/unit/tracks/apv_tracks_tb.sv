@@ -112,6 +112,11 @@ module apv_tracks_tb
   int          first_close;
   int          reset_at;
   int          stop_mode;
+  int          stall_frames;
+  int          stall_left = -1;
+  int          stall_until = 0;
+  int          max_behind = 0;
+  int          n_skipped = 0;
   int unsigned rng_state;
   int          errors = 0;
   int          cycle = 0;
@@ -1213,6 +1218,8 @@ module apv_tracks_tb
         end
       end
       if (flags[0]) n_eob_late++;
+      if (flags[1]) n_skipped++;
+      if (flags[1] && !flags[0]) fail($sformatf("batch %0d skipped but not late", fk));
       if (fk != got_batches)
         fail($sformatf("batch %0d arrived where batch %0d was due", fk, got_batches));
       if (deadline_mode == 0 && flags[1:0] != 0) fail("late batch in normal mode");
@@ -1254,7 +1261,21 @@ module apv_tracks_tb
           have_first = 0;
         end
       end
-      rec_tready <= chance(host_ready_pct);
+      // Hold the host off while several frames close, once two batches have arrived
+      if (stall_frames > 0 && stall_left < 0 && got_batches >= 2) begin
+        stall_left = stall_frames;
+        stall_until = closed_frames + stall_frames;
+        $display("host stall from cycle %0d until frame %0d closes", cycle, stall_until - 1);
+      end
+      if (stall_left > 0 && (closed_frames >= stall_until || closed_frames >= NF)) begin
+        stall_left = 0;
+        $display("host stall ends at cycle %0d", cycle);
+      end
+      rec_tready <= (stall_left <= 0) && chance(host_ready_pct);
+
+      // Note how far behind the latest close each linking starts
+      if (dut.u_seq.state_r == 0 && dut.u_seq.may_start && int'(dut.u_seq.distance) > max_behind)
+        max_behind = int'(dut.u_seq.distance);
 
       // Count the event pulses
       stat_born += int'(stat.born);
@@ -1355,6 +1376,7 @@ module apv_tracks_tb
     first_close  = rand_range(0, 30);
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
+    if (!$value$plusargs("stall=%d", stall_frames)) stall_frames = 0;
     $display(
         "apv_tracks_tb seed %0d, deadline mode %0d, stop mode %0d, %0d particles, host ready %0d%%",
         seed, deadline_mode, stop_mode, particles, host_ready_pct);
@@ -1399,6 +1421,15 @@ module apv_tracks_tb
       if (live_tracks != 0) fail($sformatf("%0d live tracks after the final stop", live_tracks));
     end
     if (actual.size() != 0) fail($sformatf("%0d records after the last EOB", actual.size()));
+
+    // A long stall must skip linkings that start far behind the latest close
+    if (stall_frames > 0) begin
+      $display("stall: %0d skipped batches, linking started up to %0d frames behind", n_skipped,
+               max_behind);
+      if (n_skipped == 0) fail("the host stall skipped no linking");
+      if (max_behind < stall_frames - 2)
+        fail($sformatf("the host stall left linking only %0d frames behind", max_behind));
+    end
 
     // Compare the event pulses with the records
     drops_total = 0;

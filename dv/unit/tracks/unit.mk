@@ -25,6 +25,9 @@ TRACKS_UNIT_RESET_SEEDS := 21 22 23
 TRACKS_UNIT_STOP_SEEDS := 31 32 33
 TRACKS_UNIT_RESTART_SEEDS := 34 35
 TRACKS_UNIT_STOP_LATE_SEEDS := 41 42 43
+TRACKS_UNIT_RESTART_LATE_SEEDS := 44 45 46 47
+TRACKS_UNIT_STALL_SEEDS := 51 52 54 55
+TRACKS_UNIT_STALL_FRAMES := 12
 TRACKS_UNIT_LARGE := -GMAX_TRACKS=4096 -GMAXP=2100 -GNF=6 -GW=640 -GH=512 -GCYCLE_LIMIT=2000000
 
 .PHONY: unit-tracks unit-tracks-small unit-tracks-large
@@ -41,16 +44,20 @@ unit-tracks-small:
 	for run in $(addprefix normal:,$(TRACKS_UNIT_SEEDS)) $(addprefix deadline:,$(TRACKS_UNIT_DEADLINE_SEEDS)) \
 	    $(addprefix reset:,$(TRACKS_UNIT_RESET_SEEDS)) $(addprefix stop:,$(TRACKS_UNIT_STOP_SEEDS)) \
 	    $(addprefix restart:,$(TRACKS_UNIT_RESTART_SEEDS)) \
-	    $(addprefix stoplate:,$(TRACKS_UNIT_STOP_LATE_SEEDS)); do \
-	  mode=$${run%%:*}; seed=$${run##*:}; late=0; reset=0; stop=0; \
+	    $(addprefix stoplate:,$(TRACKS_UNIT_STOP_LATE_SEEDS)) \
+	    $(addprefix restartlate:,$(TRACKS_UNIT_RESTART_LATE_SEEDS)) \
+	    $(addprefix stall:,$(TRACKS_UNIT_STALL_SEEDS)); do \
+	  mode=$${run%%:*}; seed=$${run##*:}; late=0; reset=0; stop=0; stall=0; \
 	  [ $$mode = deadline ] && late=1; [ $$mode = reset ] && reset=$$((seed * 250)); \
 	  [ $$mode = stop ] && stop=1; [ $$mode = restart ] && stop=2; \
 	  [ $$mode = stoplate ] && late=1 && stop=1; \
+	  [ $$mode = restartlate ] && late=1 && stop=2; \
+	  [ $$mode = stall ] && late=1 && stall=$(TRACKS_UNIT_STALL_FRAMES); \
 	  echo "unit-tracks: apv_tracks_tb $$mode seed $$seed"; \
-	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed +deadline=$$late +reset_at=$$reset +stop=$$stop \
+	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed +deadline=$$late +reset_at=$$reset +stop=$$stop +stall=$$stall \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log 2>&1; \
 	  rc=$$?; \
-	  grep -E "^(reset|summary|phase|stops|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
+	  grep -E "^(reset|summary|phase|stops|stall|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^PASS apv_tracks_tb" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log; then \
 	    echo "unit-tracks: $$mode seed $$seed FAILED"; status=1; \
 	  fi; \
