@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Where the covering test does not exist or does not pass yet, the finding points to the known-issues list (Arua-PTV known issues).
+The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Every covering test named here exists and passes. R4 is not fixed and stands in the known-issues list (Arua-PTV known issues).
 
 Findings
 --------
@@ -29,12 +29,12 @@ Findings
      - After run = 0 only one more linking ran, so the orphans of the second-last frame and the whole last frame never left, and a restart could link across the stop.
      - high
      - The received frames are linked to the end with empty stand-ins, every track then ends with reason stop, and a restart is a new epoch.
-     - Not built yet (known issues)
+     - ``run_stop_restart``, ``geometry_change``, ``repeated_stops``, with the exactly-once check
    * - 4
      - Host back-pressure over several frames let frames k+4 and k+5 overwrite slots k and k+1 before linking k ran.
      - high
      - A linking whose frames were overwritten is skipped and its tracks end late. A reopened slot counts its unreported particles as late drops.
-     - Not built yet (known issues)
+     - ``host_stall_late`` (a skipped linking) and ``host_stall_deadline``, with the exactly-once check
    * - 5
      - The LINK values that a linking used depended on when frame k+2 closed relative to the next start of frame.
      - medium
@@ -44,12 +44,12 @@ Findings
      - Nearest-neighbour births were wrong when particles move further than their spacing (93.8% correct links at 8 pixels a frame).
      - high
      - A birth takes the nearest frame-k orphan whose straight continuation finds a frame-(k+2) particle within r2.
-     - Link correctness measurement (known issues until measured)
+     - ``make measure-link``: 99.216% correct links at 10 pixels a frame (``doc/results.rst``)
    * - 7
      - A 26-bit claim entry could not hold the no-match key (up to 65536 + 57600) and a valid bit.
      - medium
      - 31-bit entry: valid, holder 13 bits, key 17 bits.
-     - assign unit testbench at the maximum r1
+     - ``unit-assign`` (keys up to 65536 + 57600)
    * - 8
      - The end-of-frame flush needed about 325 idle cycles, and a legal sensor leaves fewer. Peak FIFO entries had no frame tag.
      - medium
@@ -74,7 +74,7 @@ Findings
      - A 13-bit next field had no null value, and a wrapping 20-bit track ID could repeat among live tracks.
      - low
      - The end-of-list rule of finding 2, and an ID made of a generation count and the slot index.
-     - ``uniform_flow_small`` with the ID uniqueness check
+     - every case, through the testbench's live-ID uniqueness check, and ``track_table_full`` for slot reuse
    * - R1
      - Row-start priming with a partial window inflates the deviation, so a particle in the first 34 or so columns of a row is missed where the same particle further right is found.
      - medium
@@ -83,8 +83,8 @@ Findings
    * - R2
      - Frames arriving while a geometry change drains had no defined slot, and the stand-in frames had no LINK copy.
      - medium
-     - Descriptors carry an epoch. New frames are stored at once, and old-epoch linkings read new-epoch slots as empty with the last old LINK copy.
-     - Specified. Not built yet (known issues)
+     - The end of a run travels in order with the frames to the store and the sequencer. New frames are stored at once, and the last two linkings of the old run read every frame after its last frame L as empty and use frame L's LINK copy.
+     - ``geometry_change``, ``repeated_stops``
    * - R3
      - The last row of a frame was detected with the next frame's DETECT values when frames follow without blanking.
      - medium
