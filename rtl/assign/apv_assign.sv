@@ -51,6 +51,9 @@ module apv_assign
   logic         [ TIDX_W-1:0] flags_addr;
   logic         [FLAGS_W-1:0] flags_wdata;
   logic         [FLAGS_W-1:0] flags_rdata;
+  logic                       flags_write_r;
+  logic         [ TIDX_W-1:0] flags_addr_r;
+  logic         [FLAGS_W-1:0] flags_wdata_r;
 
   // Clearing
   logic                       clear_busy_r;
@@ -59,8 +62,25 @@ module apv_assign
   logic                       clear_write;
   logic         [COUNT_W-1:0] clear_count;
 
-  // Claim pipeline: read, compare, apply
+  // Claim buffer, head and tail
   logic                       claim_fire;
+  logic                       claim_ready_r;
+  logic                       head_valid_r;
+  logic                       head_valid_nxt;
+  claim_t                     head_r;
+  claim_t                     head_nxt;
+  logic                       tail_valid_r;
+  logic                       tail_valid_nxt;
+  claim_t                     tail_r;
+  claim_t                     tail_nxt;
+
+  // Claim pipeline: issue, read, compare, apply
+  logic                       issue;
+  logic                       table_write_nxt;
+  logic                       table_write_r;
+  logic                       table_we_r;
+  logic                       table_claim_en_r;
+  logic         [ PIDX_W-1:0] table_claim_addr_r;
   logic                       b_valid_r;
   claim_t                     b_claim_r;
   logic                       b_forward_r;
@@ -71,13 +91,10 @@ module apv_assign
   logic         [  TRK_W-1:0] c_track_r;
   logic         [ROUND_W-1:0] c_round_r;
   logic         [ RANK_W-1:0] c_rank_r;
-  logic                       c_has_cand_r;
   logic         [ PIDX_W-1:0] c_particle_r;
   logic         [  KEY_W-1:0] c_key_r;
-  logic                       c_win_r;
   logic                       c_evict_r;
   logic         [ TIDX_W-1:0] c_victim_r;
-  logic                       c_table_we;
   claim_entry_t               c_entry;
 
   // Eviction writes, two cycles behind the apply stage
@@ -86,25 +103,26 @@ module apv_assign
   logic         [ROUND_W-1:0] ev1_round_r;
   logic                       ev2_valid_r;
   logic         [ TIDX_W-1:0] ev2_track_r;
-  logic         [ROUND_W-1:0] ev2_round_r;
 
   // Look-up pipeline
+  logic                       lookup_ready_r;
+  logic                       lookup_ready_nxt;
+  logic                       clear_busy_nxt;
+  logic         [ PIDX_W-1:0] clear_index_nxt;
   logic                       lookup_fire;
   logic                       lk1_valid_r;
   lookup_kind_e               lk1_kind_r;
   logic                       lk_rsp_valid_r;
   lookup_rsp_t                lk_rsp_r;
 
-  assign c_table_we = c_valid_r && c_win_r;
   assign c_entry = '{valid: 1'b1, holder: c_track_r, key: c_key_r};
 
-  // Accept claims while no table write or clearing holds the RAM
-  assign o_claim_ready = i_rst_n && !i_clear_valid && !clear_busy_r && !c_table_we;
+  // Both readies are flops, so neither the table read data nor the other units' handshakes
+  // reach them in the same cycle. The reset term only keeps them low while in reset.
+  assign o_claim_ready = i_rst_n && claim_ready_r;
   assign claim_fire = i_claim_valid && o_claim_ready;
 
-  // Look-ups wait until every claim has been written
-  assign o_lookup_ready = i_rst_n && !i_claim_valid && !i_clear_valid && !clear_busy_r
-                        && !b_valid_r && !c_valid_r && !ev1_valid_r && !ev2_valid_r;
+  assign o_lookup_ready = i_rst_n && lookup_ready_r;
   assign lookup_fire = i_lookup_valid && o_lookup_ready;
 
   assign o_clear_done = !clear_busy_r && !i_clear_valid;
@@ -112,44 +130,119 @@ module apv_assign
   // Clear entries 0 to count-1
   assign clear_count = (i_clear_count > COUNT_W'(MAX_PARTICLES)) ? COUNT_W'(MAX_PARTICLES)
                                                                   : i_clear_count;
-  assign clear_write = clear_busy_r && !c_table_we;
+  assign clear_write = clear_busy_r && !table_write_r;
+
+  always_comb begin
+    clear_busy_nxt  = clear_busy_r;
+    clear_index_nxt = clear_index_r;
+    if (i_clear_valid) begin
+      clear_busy_nxt  = (clear_count != '0);
+      clear_index_nxt = '0;
+    end else if (clear_write) begin
+      clear_busy_nxt  = (clear_index_r != clear_last_r);
+      clear_index_nxt = clear_index_r + 1'b1;
+    end
+  end
+
+  // Issue the head claim when no write or clearing holds the table
+  assign issue = head_valid_r && !table_write_r && !clear_busy_r;
+
+  // Queue accepted claims in two entries
+  always_comb begin
+    head_valid_nxt = head_valid_r;
+    head_nxt       = head_r;
+    tail_valid_nxt = tail_valid_r;
+    tail_nxt       = tail_r;
+    if (issue) begin
+      head_valid_nxt = tail_valid_r;
+      head_nxt       = tail_r;
+      tail_valid_nxt = 1'b0;
+    end
+    if (claim_fire) begin
+      if (!head_valid_nxt) begin
+        head_valid_nxt = 1'b1;
+        head_nxt       = i_claim;
+      end else begin
+        tail_valid_nxt = 1'b1;
+        tail_nxt       = i_claim;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= 1'b0;
+      tail_valid_r  <= 1'b0;
+      claim_ready_r <= 1'b1;
+    end else begin
+      head_valid_r  <= head_valid_nxt;
+      tail_valid_r  <= tail_valid_nxt;
+      claim_ready_r <= !tail_valid_nxt && !clear_busy_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    tail_r <= tail_nxt;
+  end
+
+  // Let look-ups in only when no claim is queued, in flight or waiting to write its flags
+  always_comb begin
+    lookup_ready_nxt = !head_valid_nxt && !issue && !b_valid_r && !(c_valid_r && c_evict_r)
+                     && !ev1_valid_r && !clear_busy_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_ready_r <= 1'b1;
+    end else begin
+      lookup_ready_r <= lookup_ready_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_busy_r  <= 1'b0;
       clear_index_r <= '0;
       clear_last_r  <= '0;
-    end else if (i_clear_valid) begin
-      clear_busy_r  <= (clear_count != '0);
-      clear_index_r <= '0;
-      clear_last_r  <= PIDX_W'(clear_count - 1'b1);
-    end else if (clear_write) begin
-      clear_busy_r  <= (clear_index_r != clear_last_r);
-      clear_index_r <= clear_index_r + 1'b1;
+    end else begin
+      clear_busy_r  <= clear_busy_nxt;
+      clear_index_r <= clear_index_nxt;
+      if (i_clear_valid) begin
+        clear_last_r <= PIDX_W'(clear_count - 1'b1);
+      end
+    end
+  end
+
+  // Choose the next cycle's write, clearing or claim read a cycle early. The table pins then
+  // come from flops through one mux, because they load all the macros of the table.
+  assign table_write_nxt = b_valid_r && b_win;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_we_r       <= 1'b0;
+      table_claim_en_r <= 1'b0;
+    end else begin
+      table_we_r <= table_write_nxt || clear_busy_nxt;
+      table_claim_en_r <= table_write_nxt || clear_busy_nxt || (head_valid_nxt && head_nxt.has_cand);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (table_write_nxt) begin
+      table_claim_addr_r <= b_claim_r.particle[PIDX_W-1:0];
+    end else if (clear_busy_nxt) begin
+      table_claim_addr_r <= clear_index_nxt;
+    end else begin
+      table_claim_addr_r <= head_nxt.particle[PIDX_W-1:0];
     end
   end
 
   // Drive the claim table
-  always_comb begin
-    table_en    = 1'b0;
-    table_we    = 1'b0;
-    table_addr  = claim_fire ? i_claim.particle[PIDX_W-1:0] : i_lookup.index[PIDX_W-1:0];
-    table_wdata = '0;
-    if (c_table_we) begin
-      table_en    = 1'b1;
-      table_we    = 1'b1;
-      table_addr  = c_particle_r;
-      table_wdata = c_entry;
-    end else if (clear_write) begin
-      table_en   = 1'b1;
-      table_we   = 1'b1;
-      table_addr = clear_index_r;
-    end else if (claim_fire) begin
-      table_en = i_claim.has_cand;
-    end else if (lookup_fire) begin
-      table_en = (i_lookup.kind == LOOKUP_HOLDER);
-    end
-  end
+  assign table_en = table_claim_en_r || (lookup_fire && (i_lookup.kind == LOOKUP_HOLDER));
+  assign table_we = table_we_r;
+  assign table_addr = table_claim_en_r ? table_claim_addr_r : i_lookup.index[PIDX_W-1:0];
+  assign table_wdata = table_write_r ? c_entry : '0;
 
   apv_ram_sp #(
       .DEPTH(MAX_PARTICLES),
@@ -168,21 +261,21 @@ module apv_assign
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= claim_fire;
+      b_valid_r <= issue;
     end
   end
 
   // A claim right behind one on the same particle takes the entry being written
   always_ff @(posedge i_clk) begin
-    if (claim_fire) begin
-      b_claim_r   <= i_claim;
-      b_forward_r <= b_valid_r && b_claim_r.has_cand && (b_claim_r.particle == i_claim.particle);
+    if (issue) begin
+      b_claim_r   <= head_r;
+      b_forward_r <= b_valid_r && b_claim_r.has_cand && (b_claim_r.particle == head_r.particle);
     end
   end
 
   // Compare (key, holder) with (key, track)
   always_comb begin
-    b_entry = (b_forward_r && c_table_we) ? c_entry : claim_entry_t'(table_rdata);
+    b_entry = (b_forward_r && table_write_r) ? c_entry : claim_entry_t'(table_rdata);
     b_win = b_claim_r.has_cand
         && (!b_entry.valid || ({b_entry.key, b_entry.holder} > {b_claim_r.key, b_claim_r.track}));
     b_evict = b_win && b_entry.valid;
@@ -191,13 +284,13 @@ module apv_assign
   // Apply stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_valid_r <= 1'b0;
-      c_win_r   <= 1'b0;
-      c_evict_r <= 1'b0;
+      c_valid_r     <= 1'b0;
+      c_evict_r     <= 1'b0;
+      table_write_r <= 1'b0;
     end else begin
-      c_valid_r <= b_valid_r;
-      c_win_r   <= b_valid_r && b_win;
-      c_evict_r <= b_valid_r && b_evict;
+      c_valid_r     <= b_valid_r;
+      c_evict_r     <= b_valid_r && b_evict;
+      table_write_r <= table_write_nxt;
     end
   end
 
@@ -206,7 +299,6 @@ module apv_assign
       c_track_r    <= b_claim_r.track;
       c_round_r    <= b_claim_r.round;
       c_rank_r     <= b_claim_r.rank;
-      c_has_cand_r <= b_claim_r.has_cand;
       c_particle_r <= b_claim_r.particle[PIDX_W-1:0];
       c_key_r      <= b_claim_r.key;
       c_victim_r   <= b_entry.holder[TIDX_W-1:0];
@@ -228,7 +320,6 @@ module apv_assign
     ev1_track_r <= c_victim_r;
     ev1_round_r <= c_round_r;
     ev2_track_r <= ev1_track_r;
-    ev2_round_r <= ev1_round_r;
   end
 
   // Write the claimant's rank
@@ -238,32 +329,38 @@ module apv_assign
     rank_addr = c_valid_r ? c_track_r[TIDX_W-1:0] : i_lookup.index[TIDX_W-1:0];
   end
 
-  // Write the claimant's flags, or the evicted track's flags
-  always_comb begin
-    flags_en    = 1'b0;
-    flags_we    = 1'b0;
-    flags_addr  = i_lookup.index[TIDX_W-1:0];
-    flags_wdata = '0;
-    if (c_valid_r) begin
-      flags_en   = 1'b1;
-      flags_we   = 1'b1;
-      flags_addr = c_track_r[TIDX_W-1:0];
-      if (c_win_r) begin
-        flags_wdata = FLAGS_HOLD;
-      end else begin
-        flags_wdata = {
-          1'b0, c_has_cand_r && (c_round_r == 2'd1), c_has_cand_r && (c_round_r == 2'd2)
-        };
-      end
-    end else if (ev2_valid_r) begin
-      flags_en    = 1'b1;
-      flags_we    = 1'b1;
-      flags_addr  = ev2_track_r;
-      flags_wdata = {1'b0, ev2_round_r == 2'd1, ev2_round_r == 2'd2};
-    end else if (lookup_fire) begin
-      flags_en = (i_lookup.kind == LOOKUP_STATE);
+  // Prepare the claimant's flags, or the evicted track's flags, a cycle before the write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flags_write_r <= 1'b0;
+    end else begin
+      flags_write_r <= b_valid_r || ev1_valid_r;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      flags_addr_r <= b_claim_r.track[TIDX_W-1:0];
+      if (b_win) begin
+        flags_wdata_r <= FLAGS_HOLD;
+      end else begin
+        flags_wdata_r <= {
+          1'b0,
+          b_claim_r.has_cand && (b_claim_r.round == 2'd1),
+          b_claim_r.has_cand && (b_claim_r.round == 2'd2)
+        };
+      end
+    end else begin
+      flags_addr_r  <= ev1_track_r;
+      flags_wdata_r <= {1'b0, ev1_round_r == 2'd1, ev1_round_r == 2'd2};
+    end
+  end
+
+  // Write the flags, or read them for a look-up
+  assign flags_en = flags_write_r || (lookup_fire && (i_lookup.kind == LOOKUP_STATE));
+  assign flags_we = flags_write_r;
+  assign flags_addr = flags_write_r ? flags_addr_r : i_lookup.index[TIDX_W-1:0];
+  assign flags_wdata = flags_wdata_r;
 
   apv_ram_sp #(
       .DEPTH(MAX_TRACKS),
@@ -431,7 +528,8 @@ module apv_assign
 
   a_clear_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear_valid |-> !clear_busy_r && !b_valid_r && !c_valid_r && !ev1_valid_r && !ev2_valid_r)
+      i_clear_valid |-> !clear_busy_r && !head_valid_r && !b_valid_r && !c_valid_r && !ev1_valid_r
+                        && !ev2_valid_r)
   else $error("apv_assign clear while claims are in flight");
 
   a_clear_count :
@@ -454,8 +552,51 @@ module apv_assign
   else $error("apv_assign look-up response without a look-up");
 
   a_claim_reaches_apply :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_fire |-> ##2 c_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ##2 c_valid_r)
   else $error("apv_assign claim not applied");
+
+  a_table_write_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      table_write_r |-> table_en && table_we && (table_addr == c_particle_r))
+  else $error("apv_assign claim write not on the table port");
+
+  a_table_clear_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_busy_r && !table_write_r |-> table_en && table_we && (table_addr == clear_index_r))
+  else $error("apv_assign clearing write not on the table port");
+
+  a_table_read_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> !table_we && (table_en == head_r.has_cand)
+                && (!head_r.has_cand || (table_addr == head_r.particle[PIDX_W-1:0])))
+  else $error("apv_assign claim read not on the table port");
+
+  a_flags_write_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flags_write_r == (c_valid_r || ev2_valid_r))
+  else $error("apv_assign flags write out of step with the apply stage");
+
+  a_flags_write_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flags_write_r |-> flags_addr == (c_valid_r ? c_track_r[TIDX_W-1:0] : ev2_track_r))
+  else $error("apv_assign flags written to the wrong track");
+
+  a_buffer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_valid_r |-> head_valid_r)
+  else $error("apv_assign claim buffer tail without head");
+
+  a_buffer_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_fire |-> !tail_valid_r || issue)
+  else $error("apv_assign claim accepted into a full buffer");
+
+  a_issue_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !lookup_fire && !table_we)
+  else $error("apv_assign claim read met a look-up or a table write");
+
+  a_lookup_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lookup_fire |-> !head_valid_r && !b_valid_r && !c_valid_r && !ev2_valid_r && !table_we)
+  else $error("apv_assign look-up met a claim in flight");
 
   a_eviction_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_evict_r |-> ##2 ev2_valid_r)

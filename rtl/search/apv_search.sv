@@ -40,7 +40,7 @@ module apv_search
   localparam int unsigned MAX_BINS_Y = (MAX_HEIGHT + 15) / 16;
   localparam int unsigned BINS_X_W = BINX_W + 1;
   localparam int unsigned BINS_Y_W = BINY_W + 1;
-  localparam int unsigned JOBS_W = $clog2(SEARCH_LANES * (CONTEXTS + 3) + 2);
+  localparam int unsigned JOBS_W = $clog2(SEARCH_LANES * (CONTEXTS + 3) + 4);
 
   // Derived radii and bin limits
   logic                      primed_r;
@@ -77,13 +77,21 @@ module apv_search
   logic                      job_lane;
   logic                      job_take;
 
-  // Outputs
+  // Outputs, each with a skid entry
   logic                      claim_valid_r;
   claim_t                    claim_r;
+  logic                      claim_skid_valid_r;
+  claim_t                    claim_skid_r;
   logic                      birth_valid_r;
   birth_t                    birth_r;
+  logic                      birth_skid_valid_r;
+  birth_t                    birth_skid_r;
   logic                      claim_load;
   logic                      birth_load;
+  logic                      claim_take;
+  logic                      birth_take;
+  logic                      claim_sent;
+  logic                      birth_sent;
   logic                      claim_pick_valid;
   logic                      claim_pick;
   logic                      birth_pick_valid;
@@ -236,9 +244,10 @@ module apv_search
     );
   end
 
-  // Merge the lanes into one claim and one birth stream
-  assign claim_load = !claim_valid_r || i_claim_ready;
-  assign birth_load = !birth_valid_r || i_birth_ready;
+  // Merge the lanes into one claim and one birth stream. The lanes see only the skid flags,
+  // never the downstream readies, so those readies end at the output registers.
+  assign claim_load = !claim_skid_valid_r;
+  assign birth_load = !birth_skid_valid_r;
 
   apv_search_arb #(
       .N(SEARCH_LANES)
@@ -262,33 +271,74 @@ module apv_search
       .o_index  (birth_pick)
   );
 
+  assign claim_take = claim_load && claim_pick_valid && !i_abort;
+  assign birth_take = birth_load && birth_pick_valid && !i_abort;
+  assign claim_sent = claim_valid_r && i_claim_ready;
+  assign birth_sent = birth_valid_r && i_birth_ready;
+
   always_comb begin
     lane_claim_ready             = '0;
-    lane_claim_ready[claim_pick] = claim_load && claim_pick_valid && !i_abort;
+    lane_claim_ready[claim_pick] = claim_take;
     lane_birth_ready             = '0;
-    lane_birth_ready[birth_pick] = birth_load && birth_pick_valid && !i_abort;
+    lane_birth_ready[birth_pick] = birth_take;
+  end
+
+  // Fill the output register first and the skid entry when the output is held
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      claim_valid_r      <= 1'b0;
+      claim_skid_valid_r <= 1'b0;
+    end else if (claim_skid_valid_r) begin
+      if (claim_sent) begin
+        claim_skid_valid_r <= 1'b0;
+      end
+    end else if (claim_take && claim_valid_r && !claim_sent) begin
+      claim_skid_valid_r <= 1'b1;
+    end else if (claim_take || claim_sent) begin
+      claim_valid_r <= claim_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (claim_skid_valid_r) begin
+      if (claim_sent) begin
+        claim_r <= claim_skid_r;
+      end
+    end else if (claim_take) begin
+      if (claim_valid_r && !claim_sent) begin
+        claim_skid_r <= lane_claim[claim_pick];
+      end else begin
+        claim_r <= lane_claim[claim_pick];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      claim_valid_r <= 1'b0;
-      birth_valid_r <= 1'b0;
-    end else begin
-      if (claim_load) begin
-        claim_valid_r <= claim_pick_valid;
+      birth_valid_r      <= 1'b0;
+      birth_skid_valid_r <= 1'b0;
+    end else if (birth_skid_valid_r) begin
+      if (birth_sent) begin
+        birth_skid_valid_r <= 1'b0;
       end
-      if (birth_load) begin
-        birth_valid_r <= birth_pick_valid;
-      end
+    end else if (birth_take && birth_valid_r && !birth_sent) begin
+      birth_skid_valid_r <= 1'b1;
+    end else if (birth_take || birth_sent) begin
+      birth_valid_r <= birth_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (claim_load && claim_pick_valid) begin
-      claim_r <= lane_claim[claim_pick];
-    end
-    if (birth_load && birth_pick_valid) begin
-      birth_r <= lane_birth[birth_pick];
+    if (birth_skid_valid_r) begin
+      if (birth_sent) begin
+        birth_r <= birth_skid_r;
+      end
+    end else if (birth_take) begin
+      if (birth_valid_r && !birth_sent) begin
+        birth_skid_r <= lane_birth[birth_pick];
+      end else begin
+        birth_r <= lane_birth[birth_pick];
+      end
     end
   end
 
@@ -323,7 +373,7 @@ module apv_search
 
   a_jobs_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      jobs_r <= JOBS_W'(SEARCH_LANES * (CONTEXTS + 3) + 1))
+      jobs_r <= JOBS_W'(SEARCH_LANES * (CONTEXTS + 3) + 3))
   else $error("apv_search more jobs outstanding than places to hold them");
 
   a_idle_means_empty :
@@ -343,6 +393,14 @@ module apv_search
       o_birth
   ))
   else $error("apv_search birth changed under back-pressure");
+
+  a_claim_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_skid_valid_r |-> claim_valid_r)
+  else $error("apv_search claim skid entry without an output");
+
+  a_birth_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) birth_skid_valid_r |-> birth_valid_r)
+  else $error("apv_search birth skid entry without an output");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)

@@ -43,8 +43,8 @@ module apv_search_lane
 
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
-  ctx_t                              ctx_r           [CONTEXTS];
-  ctx_t                              ctx_nxt         [CONTEXTS];
+  ctx_t                              ctx_r                [CONTEXTS];
+  ctx_t                              ctx_nxt              [CONTEXTS];
   pending_t    [PS_READ_LATENCY-1:0] pending_r;
   pending_t    [PS_READ_LATENCY-1:0] pending_nxt;
 
@@ -72,6 +72,9 @@ module apv_search_lane
   logic                              request_valid_r;
   ps_req_t                           request_r;
   logic        [          CTX_W-1:0] request_ctx_r;
+  logic                              request_skid_valid_r;
+  ps_req_t                           request_skid_r;
+  logic        [          CTX_W-1:0] request_skid_ctx_r;
   logic                              request_sent;
   logic                              finish_take;
   logic                              accept;
@@ -215,24 +218,40 @@ module apv_search_lane
     end
   end
 
-  // Send the request from a register, away from the arbiter
+  // Send the request from a register with a skid entry behind it. The issue arbiter sees only
+  // the skid flag, so the store's ready ends at these registers.
   assign request_sent = request_valid_r && i_ps_req_ready;
-  assign issue_take   = issue_valid && (!request_valid_r || i_ps_req_ready) && !i_abort;
+  assign issue_take   = issue_valid && !request_skid_valid_r && !i_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      request_valid_r <= 1'b0;
-    end else if (issue_take) begin
-      request_valid_r <= 1'b1;
-    end else if (i_ps_req_ready) begin
-      request_valid_r <= 1'b0;
+      request_valid_r      <= 1'b0;
+      request_skid_valid_r <= 1'b0;
+    end else if (request_skid_valid_r) begin
+      if (request_sent) begin
+        request_skid_valid_r <= 1'b0;
+      end
+    end else if (issue_take && request_valid_r && !request_sent) begin
+      request_skid_valid_r <= 1'b1;
+    end else if (issue_take || request_sent) begin
+      request_valid_r <= issue_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_take) begin
-      request_r     <= request;
-      request_ctx_r <= CTX_W'(issue_index);
+    if (request_skid_valid_r) begin
+      if (request_sent) begin
+        request_r     <= request_skid_r;
+        request_ctx_r <= request_skid_ctx_r;
+      end
+    end else if (issue_take) begin
+      if (request_valid_r && !request_sent) begin
+        request_skid_r     <= request;
+        request_skid_ctx_r <= CTX_W'(issue_index);
+      end else begin
+        request_r     <= request;
+        request_ctx_r <= CTX_W'(issue_index);
+      end
     end
   end
 
@@ -420,6 +439,10 @@ module apv_search_lane
                 || (ctx_r[c].state == CTX_LINK_WAIT);
     end
   end
+
+  a_request_skid_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_skid_valid_r |-> request_valid_r)
+  else $error("apv_search_lane skid request without a request in front");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ps_rsp_valid == response.valid)

@@ -169,6 +169,6 @@ module apv_assign_formal
   assert property (@(posedge i_clk) !i_rst_n || (inflight_r != 4'd0) || !applied);
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) !i_rst_n || (inflight_r <= 4'd4));
+  assert property (@(posedge i_clk) !i_rst_n || (inflight_r <= 4'd6));
 
 endmodule

@@ -230,6 +230,9 @@ module apv_assign_tb;
         @(negedge clk);
         #1;
       end
+      // Apply the claim after any look-up of the same cycle has taken its expectation, because
+      // a look-up accepted together with a claim is answered before that claim
+      #1;
       live_claim(order[index]);
       @(negedge clk);
       claim_valid = 1'b0;
