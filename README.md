@@ -43,10 +43,10 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 The test command is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases`. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make formal` runs the SymbiYosys proof on `apv_assign`, `make coverage` the coverage build and `make synth` synthesis and timing.
+`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases`. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points, `make formal` the SymbiYosys proof on `apv_assign` and `make synth` synthesis and timing. The `measure-*` targets run the target measurements outside CI.
 
 ## Measured results
 
