@@ -1,8 +1,8 @@
 // Synchronous FIFO
 
 module apv_fifo #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH   = 64,
+    parameter int unsigned DEPTH   = 64,
     parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,

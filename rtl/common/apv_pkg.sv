@@ -109,15 +109,15 @@ package apv_pkg;
 
   // One evaluated beat from ingest to detect
   typedef struct packed {
-    logic                                frame_bit;
-    logic                                row_first;
-    logic                                row_last;
-    logic                                frame_last_row;
-    logic [Y_W-1:0]                      y;
-    logic [BEAT_W-1:0]                   beat;
-    logic [LANES-1:0][COLSUM_W-1:0]      colsum;
-    logic [2:0][LANES-1:0][PIX_W-1:0]    pix;
-    logic [LANES-1:0]                    sat;
+    logic                             frame_bit;
+    logic                             row_first;
+    logic                             row_last;
+    logic                             frame_last_row;
+    logic [Y_W-1:0]                   y;
+    logic [BEAT_W-1:0]                beat;
+    logic [LANES-1:0][COLSUM_W-1:0]   colsum;
+    logic [2:0][LANES-1:0][PIX_W-1:0] pix;
+    logic [LANES-1:0]                 sat;
   } cells_t;
 
   // Peak FIFO entries
@@ -137,12 +137,12 @@ package apv_pkg;
   } cross_e;
 
   typedef struct packed {
-    logic [X_W-1:0]         x;
-    logic [Y_W-1:0]         y;
-    logic [4:0][PIX_W-1:0]  cross_pix;
-    logic                   sat;
-    logic                   border;
-    logic                   frame_bit;
+    logic [X_W-1:0]        x;
+    logic [Y_W-1:0]        y;
+    logic [4:0][PIX_W-1:0] cross_pix;
+    logic                  sat;
+    logic                  border;
+    logic                  frame_bit;
   } peak_t;
 
   localparam int unsigned ENTRY_PAYLOAD_W = $bits(peak_t);
@@ -154,8 +154,8 @@ package apv_pkg;
   } eof_info_t;
 
   typedef struct packed {
-    entry_kind_e                 kind;
-    logic [ENTRY_PAYLOAD_W-1:0]  payload;
+    entry_kind_e                kind;
+    logic [ENTRY_PAYLOAD_W-1:0] payload;
   } fifo_entry_t;
 
   // Fitted record from fit to pstore
@@ -174,7 +174,7 @@ package apv_pkg;
   } fit_eof_t;
 
   typedef struct packed {
-    entry_kind_e          kind;
+    entry_kind_e                   kind;
     logic [$bits(frame_ctx_t)-1:0] payload;
   } fit_out_t;
 
@@ -265,16 +265,16 @@ package apv_pkg;
   localparam int unsigned JOB_TAG_W = 4;
 
   typedef struct packed {
-    job_kind_e                kind;
-    logic [JOB_TAG_W-1:0]     tag;
-    logic [TRK_W-1:0]         track;
-    logic [ROUND_W-1:0]       round;
-    logic [RANK_W-1:0]        rank;
-    logic [PART_W-1:0]        particle;
-    logic [POS_W-1:0]         px;
-    logic [POS_W-1:0]         py;
-    logic signed [VEL_W-1:0]  vx;
-    logic signed [VEL_W-1:0]  vy;
+    job_kind_e               kind;
+    logic [JOB_TAG_W-1:0]    tag;
+    logic [TRK_W-1:0]        track;
+    logic [ROUND_W-1:0]      round;
+    logic [RANK_W-1:0]       rank;
+    logic [PART_W-1:0]       particle;
+    logic [POS_W-1:0]        px;
+    logic [POS_W-1:0]        py;
+    logic signed [VEL_W-1:0] vx;
+    logic signed [VEL_W-1:0] vy;
   } job_t;
 
   typedef struct packed {
@@ -299,9 +299,9 @@ package apv_pkg;
 
   // Claim table entry and per-track round state
   typedef struct packed {
-    logic              valid;
-    logic [TRK_W-1:0]  holder;
-    logic [KEY_W-1:0]  key;
+    logic             valid;
+    logic [TRK_W-1:0] holder;
+    logic [KEY_W-1:0] key;
   } claim_entry_t;
 
   typedef struct packed {
@@ -317,7 +317,7 @@ package apv_pkg;
   } lookup_kind_e;
 
   typedef struct packed {
-    lookup_kind_e     kind;
+    lookup_kind_e      kind;
     logic [PART_W-1:0] index;
   } lookup_req_t;
 

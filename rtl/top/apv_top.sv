@@ -12,11 +12,11 @@ module apv_top
     input logic i_rst_n,
 
     // Sensor stream
-    input  logic                     i_pix_tvalid,
-    output logic                     o_pix_tready,
-    input  logic [LANES*PIX_W-1:0]   i_pix_tdata,
-    input  logic                     i_pix_tuser,
-    input  logic                     i_pix_tlast,
+    input  logic                   i_pix_tvalid,
+    output logic                   o_pix_tready,
+    input  logic [LANES*PIX_W-1:0] i_pix_tdata,
+    input  logic                   i_pix_tuser,
+    input  logic                   i_pix_tlast,
 
     // Record stream
     output logic        o_rec_tvalid,
@@ -51,64 +51,64 @@ module apv_top
   localparam int unsigned PS_PORTS = 3;
 
   // Configuration
-  cfg_t       cfg_next;
-  logic       sof_commit;
-  logic       run_stop;
+  cfg_t                       cfg_next;
+  logic                       sof_commit;
+  logic                       run_stop;
 
   // Detection path
-  logic                  cells_valid;
-  cells_t                cells;
-  eval_ctx_t [1:0]       eval_ctx;
-  logic [1:0]            entry_valid;
-  fifo_entry_t [1:0]     entry;
-  logic                  fit_valid;
-  logic                  fit_ready;
-  fit_out_t              fit_out;
+  logic                       cells_valid;
+  cells_t                     cells;
+  eval_ctx_t   [         1:0] eval_ctx;
+  logic        [         1:0] entry_valid;
+  fifo_entry_t [         1:0] entry;
+  logic                       fit_valid;
+  logic                       fit_ready;
+  fit_out_t                   fit_out;
 
   // Particle store
-  slot_desc_t [SLOTS-1:0]  desc;
-  logic                    close_valid;
-  logic [SLOT_W-1:0]       close_slot;
-  logic                    stop_valid;
-  logic [FRAME_W-1:0]      stop_frame;
-  logic                    stop_empty;
-  logic [PS_PORTS-1:0]     ps_req_valid;
-  logic [PS_PORTS-1:0]     ps_req_ready;
-  ps_req_t [PS_PORTS-1:0]  ps_req;
-  logic [PS_PORTS-1:0]     ps_rsp_valid;
-  ps_rsp_t [PS_PORTS-1:0]  ps_rsp;
+  slot_desc_t  [   SLOTS-1:0] desc;
+  logic                       close_valid;
+  logic        [  SLOT_W-1:0] close_slot;
+  logic                       stop_valid;
+  logic        [ FRAME_W-1:0] stop_frame;
+  logic                       stop_empty;
+  logic        [PS_PORTS-1:0] ps_req_valid;
+  logic        [PS_PORTS-1:0] ps_req_ready;
+  ps_req_t     [PS_PORTS-1:0] ps_req;
+  logic        [PS_PORTS-1:0] ps_rsp_valid;
+  ps_rsp_t     [PS_PORTS-1:0] ps_rsp;
 
   // Linking
-  link_ctx_t          link_ctx;
-  logic               job_valid;
-  logic               job_ready;
-  job_t               job;
-  logic               claim_valid;
-  logic               claim_ready;
-  claim_t             claim;
-  logic               birth_valid;
-  logic               birth_ready;
-  birth_t             birth;
-  logic               search_abort;
-  logic               search_idle;
-  logic               clear_valid;
-  logic [COUNT_W-1:0] clear_count;
-  logic               clear_done;
-  logic               claim_applied;
-  logic               lookup_valid;
-  logic               lookup_ready;
-  lookup_req_t        lookup;
-  logic               lookup_rsp_valid;
-  lookup_rsp_t        lookup_rsp;
+  link_ctx_t                  link_ctx;
+  logic                       job_valid;
+  logic                       job_ready;
+  job_t                       job;
+  logic                       claim_valid;
+  logic                       claim_ready;
+  claim_t                     claim;
+  logic                       birth_valid;
+  logic                       birth_ready;
+  birth_t                     birth;
+  logic                       search_abort;
+  logic                       search_idle;
+  logic                       clear_valid;
+  logic        [ COUNT_W-1:0] clear_count;
+  logic                       clear_done;
+  logic                       claim_applied;
+  logic                       lookup_valid;
+  logic                       lookup_ready;
+  lookup_req_t                lookup;
+  logic                       lookup_rsp_valid;
+  lookup_rsp_t                lookup_rsp;
 
   // Counters
-  stat_evt_t          stat_ingest;
-  stat_evt_t          stat_fit;
-  stat_evt_t          stat_tracks;
-  stat_evt_t          stat;
-  logic [COUNT_W-1:0] live_tracks;
-  logic               link_perf_valid;
-  link_perf_t         link_perf;
+  stat_evt_t                  stat_ingest;
+  stat_evt_t                  stat_fit;
+  stat_evt_t                  stat_tracks;
+  stat_evt_t                  stat;
+  logic        [ COUNT_W-1:0] live_tracks;
+  logic                       link_perf_valid;
+  link_perf_t                 link_perf;
 
   assign stat = stat_ingest | stat_fit | stat_tracks;
 
@@ -116,34 +116,34 @@ module apv_top
       .MAX_WIDTH (MAX_WIDTH),
       .MAX_HEIGHT(MAX_HEIGHT)
   ) u_regs (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_axil_awvalid(i_axil_awvalid),
-      .o_axil_awready(o_axil_awready),
-      .i_axil_awaddr (i_axil_awaddr),
-      .i_axil_awprot (i_axil_awprot),
-      .i_axil_wvalid (i_axil_wvalid),
-      .o_axil_wready (o_axil_wready),
-      .i_axil_wdata  (i_axil_wdata),
-      .i_axil_wstrb  (i_axil_wstrb),
-      .o_axil_bvalid (o_axil_bvalid),
-      .i_axil_bready (i_axil_bready),
-      .o_axil_bresp  (o_axil_bresp),
-      .i_axil_arvalid(i_axil_arvalid),
-      .o_axil_arready(o_axil_arready),
-      .i_axil_araddr (i_axil_araddr),
-      .i_axil_arprot (i_axil_arprot),
-      .o_axil_rvalid (o_axil_rvalid),
-      .i_axil_rready (i_axil_rready),
-      .o_axil_rdata  (o_axil_rdata),
-      .o_axil_rresp  (o_axil_rresp),
-      .i_sof         (sof_commit),
-      .o_cfg_next    (cfg_next),
-      .i_stat        (stat),
-      .i_live_tracks (live_tracks),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_axil_awvalid   (i_axil_awvalid),
+      .o_axil_awready   (o_axil_awready),
+      .i_axil_awaddr    (i_axil_awaddr),
+      .i_axil_awprot    (i_axil_awprot),
+      .i_axil_wvalid    (i_axil_wvalid),
+      .o_axil_wready    (o_axil_wready),
+      .i_axil_wdata     (i_axil_wdata),
+      .i_axil_wstrb     (i_axil_wstrb),
+      .o_axil_bvalid    (o_axil_bvalid),
+      .i_axil_bready    (i_axil_bready),
+      .o_axil_bresp     (o_axil_bresp),
+      .i_axil_arvalid   (i_axil_arvalid),
+      .o_axil_arready   (o_axil_arready),
+      .i_axil_araddr    (i_axil_araddr),
+      .i_axil_arprot    (i_axil_arprot),
+      .o_axil_rvalid    (o_axil_rvalid),
+      .i_axil_rready    (i_axil_rready),
+      .o_axil_rdata     (o_axil_rdata),
+      .o_axil_rresp     (o_axil_rresp),
+      .i_sof            (sof_commit),
+      .o_cfg_next       (cfg_next),
+      .i_stat           (stat),
+      .i_live_tracks    (live_tracks),
       .i_link_perf_valid(link_perf_valid),
       .i_link_perf      (link_perf),
-      .o_irq         (o_irq)
+      .o_irq            (o_irq)
   );
 
   apv_ingest #(
