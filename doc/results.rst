@@ -177,3 +177,22 @@ Linking  Cycles   Claim    Coast and  Update and  Live tracks  Port window  Birt
 =======  =======  =======  =========  ==========  ===========  ===========  ======  =========
 
 The longest judged linking is linking 1 with 311,947 cycles, and the last one, with 8,170 live tracks, takes 239,797. The update and birth pass takes most of every linking and gets shorter from one linking to the next, while the claim rounds stay near 98,000 cycles. Linking 0 is not judged, but note that it takes 476,554 cycles, almost a whole frame, because all of its 7,382 tracks are born in it.
+
+False peaks at a wall and a glare band
+--------------------------------------
+
+``make measure-false-peaks`` runs the ``glare_and_wall`` scene and its clean copy ``glare_and_wall_clean`` (the same particles with no wall or glare band) through the front-end model. A detected peak is false when no particle of ``truth.npz`` lies within 1.5 pixels of its fitted position, and a particle is missed when no peak lies that close to it. The wall is a step of 350 codes from column 92, and the glare band is 250 codes high and 10 pixels wide at row 40. A false peak counts as near the wall within 4 pixels of column 92 and as near the band within 10 pixels of row 40. False peaks within 1.5 pixels of the frame edge are also counted apart, because ``truth.npz`` leaves out the particles centred just outside the frame whose spots are still detected. The script reports these counts and has no target, but it fails when a step cannot run.
+
+=====  =========  ============  ===========  =======  ==========  =========  =======  ==========  =========
+Frame  Particles  Clean missed  Clean false  at edge  Lit missed  Lit false  at edge  near glare  near wall
+=====  =========  ============  ===========  =======  ==========  =========  =======  ==========  =========
+    0         32             0            4        4          12          0        0           0          0
+    1         32             0            3        3          12          0        0           0          0
+    2         32             0            5        5          11          2        2           0          0
+    3         35             0            2        2          14          1        1           0          0
+    4         35             1            2        2          14          0        0           0          0
+    5         35             1            3        3          15          2        2           0          0
+Total        201             2           19       19          78          5        5           0          0
+=====  =========  ============  ===========  =======  ==========  =========  =======  ==========  =========
+
+Every false peak of both scenes lies at the frame edge, and none is found near the wall or the glare band. Note that the lit scene misses far more particles, 78 against 2 in the clean scene. Most of them lie right of the wall, where its shot noise raises the deviation and with it the threshold.

@@ -4,7 +4,7 @@ MEASURE_DIR := dv/measure
 MEASURE_RUN := $(PYTHON) $(MEASURE_DIR)
 
 .PHONY: measure measure-fit-precision measure-fit-accuracy measure-fit-scipy measure-link measure-link-20 \
-	measure-linktime measure-scipy-install
+	measure-linktime measure-scipy-install measure-false-peaks
 
 # Install SciPy only when it is missing, past Debian's guard on the system Python if need be
 measure-scipy-install:
@@ -29,6 +29,10 @@ measure-link-20: sim
 
 measure-linktime: sim
 	$(MEASURE_RUN)/measure_linktime.py --build $(BUILD)
+
+# Report false peaks, with no target to meet
+measure-false-peaks:
+	$(MEASURE_RUN)/false_peaks.py --build $(BUILD)
 
 # Run every measurement and keep going past a miss
 measure:

@@ -216,6 +216,7 @@ class Scene:
                 kind=OWN_VELOCITY,
                 vx=np.array([float(feature.get("vx", 0.0))]),
                 vy=np.array([float(feature.get("vy", 0.0))]),
+                frames=feature.get("frames"),
             )
             return
         if kind == "corners":
