@@ -80,18 +80,12 @@ module apv_search
   // Outputs, each with a skid entry
   logic                      claim_valid_r;
   claim_t                    claim_r;
-  logic                      claim_skid_valid_r;
-  claim_t                    claim_skid_r;
   logic                      birth_valid_r;
   birth_t                    birth_r;
-  logic                      birth_skid_valid_r;
-  birth_t                    birth_skid_r;
   logic                      claim_load;
   logic                      birth_load;
   logic                      claim_take;
   logic                      birth_take;
-  logic                      claim_sent;
-  logic                      birth_sent;
   logic                      claim_pick_valid;
   logic                      claim_pick;
   logic                      birth_pick_valid;
@@ -246,9 +240,6 @@ module apv_search
 
   // Merge the lanes into one claim and one birth stream. The lanes see only the skid flags,
   // never the downstream readies, so those readies end at the output registers.
-  assign claim_load = !claim_skid_valid_r;
-  assign birth_load = !birth_skid_valid_r;
-
   apv_search_arb #(
       .N(SEARCH_LANES)
   ) u_claim_arb (
@@ -273,8 +264,6 @@ module apv_search
 
   assign claim_take = claim_load && claim_pick_valid && !i_abort;
   assign birth_take = birth_load && birth_pick_valid && !i_abort;
-  assign claim_sent = claim_valid_r && i_claim_ready;
-  assign birth_sent = birth_valid_r && i_birth_ready;
 
   always_comb begin
     lane_claim_ready             = '0;
@@ -283,64 +272,33 @@ module apv_search
     lane_birth_ready[birth_pick] = birth_take;
   end
 
-  // Fill the output register first and the skid entry when the output is held
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      claim_valid_r      <= 1'b0;
-      claim_skid_valid_r <= 1'b0;
-    end else if (claim_skid_valid_r) begin
-      if (claim_sent) begin
-        claim_skid_valid_r <= 1'b0;
-      end
-    end else if (claim_take && claim_valid_r && !claim_sent) begin
-      claim_skid_valid_r <= 1'b1;
-    end else if (claim_take || claim_sent) begin
-      claim_valid_r <= claim_take;
-    end
-  end
+  apv_skid #(
+      .WIDTH($bits(claim_t))
+  ) u_claim_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_abort),
+      .o_room (claim_load),
+      .i_take (claim_take),
+      .i_data (lane_claim[claim_pick]),
+      .o_valid(claim_valid_r),
+      .o_data (claim_r),
+      .i_ready(i_claim_ready)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (claim_skid_valid_r) begin
-      if (claim_sent) begin
-        claim_r <= claim_skid_r;
-      end
-    end else if (claim_take) begin
-      if (claim_valid_r && !claim_sent) begin
-        claim_skid_r <= lane_claim[claim_pick];
-      end else begin
-        claim_r <= lane_claim[claim_pick];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      birth_valid_r      <= 1'b0;
-      birth_skid_valid_r <= 1'b0;
-    end else if (birth_skid_valid_r) begin
-      if (birth_sent) begin
-        birth_skid_valid_r <= 1'b0;
-      end
-    end else if (birth_take && birth_valid_r && !birth_sent) begin
-      birth_skid_valid_r <= 1'b1;
-    end else if (birth_take || birth_sent) begin
-      birth_valid_r <= birth_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (birth_skid_valid_r) begin
-      if (birth_sent) begin
-        birth_r <= birth_skid_r;
-      end
-    end else if (birth_take) begin
-      if (birth_valid_r && !birth_sent) begin
-        birth_skid_r <= lane_birth[birth_pick];
-      end else begin
-        birth_r <= lane_birth[birth_pick];
-      end
-    end
-  end
+  apv_skid #(
+      .WIDTH($bits(birth_t))
+  ) u_birth_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_abort),
+      .o_room (birth_load),
+      .i_take (birth_take),
+      .i_data (lane_birth[birth_pick]),
+      .o_valid(birth_valid_r),
+      .o_data (birth_r),
+      .i_ready(i_birth_ready)
+  );
 
   // Hold results back in the abort cycle to avoid completing an aborted job
   assign o_claim_valid = claim_valid_r && !i_abort;
@@ -393,14 +351,6 @@ module apv_search
       o_birth
   ))
   else $error("apv_search birth changed under back-pressure");
-
-  a_claim_skid_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_skid_valid_r |-> claim_valid_r)
-  else $error("apv_search claim skid entry without an output");
-
-  a_birth_skid_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) birth_skid_valid_r |-> birth_valid_r)
-  else $error("apv_search birth skid entry without an output");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)

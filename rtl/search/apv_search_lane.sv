@@ -43,8 +43,8 @@ module apv_search_lane
 
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
-  ctx_t                              ctx_r                [CONTEXTS];
-  ctx_t                              ctx_nxt              [CONTEXTS];
+  ctx_t                              ctx_r           [CONTEXTS];
+  ctx_t                              ctx_nxt         [CONTEXTS];
   pending_t    [PS_READ_LATENCY-1:0] pending_r;
   pending_t    [PS_READ_LATENCY-1:0] pending_nxt;
 
@@ -72,9 +72,7 @@ module apv_search_lane
   logic                              request_valid_r;
   ps_req_t                           request_r;
   logic        [          CTX_W-1:0] request_ctx_r;
-  logic                              request_skid_valid_r;
-  ps_req_t                           request_skid_r;
-  logic        [          CTX_W-1:0] request_skid_ctx_r;
+  logic                              request_room;
   logic                              request_sent;
   logic                              finish_take;
   logic                              accept;
@@ -221,39 +219,21 @@ module apv_search_lane
   // Send the request from a register with a skid entry behind it. The issue arbiter sees only
   // the skid flag, so the store's ready ends at these registers.
   assign request_sent = request_valid_r && i_ps_req_ready;
-  assign issue_take   = issue_valid && !request_skid_valid_r && !i_abort;
+  assign issue_take   = issue_valid && request_room && !i_abort;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      request_valid_r      <= 1'b0;
-      request_skid_valid_r <= 1'b0;
-    end else if (request_skid_valid_r) begin
-      if (request_sent) begin
-        request_skid_valid_r <= 1'b0;
-      end
-    end else if (issue_take && request_valid_r && !request_sent) begin
-      request_skid_valid_r <= 1'b1;
-    end else if (issue_take || request_sent) begin
-      request_valid_r <= issue_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (request_skid_valid_r) begin
-      if (request_sent) begin
-        request_r     <= request_skid_r;
-        request_ctx_r <= request_skid_ctx_r;
-      end
-    end else if (issue_take) begin
-      if (request_valid_r && !request_sent) begin
-        request_skid_r     <= request;
-        request_skid_ctx_r <= CTX_W'(issue_index);
-      end else begin
-        request_r     <= request;
-        request_ctx_r <= CTX_W'(issue_index);
-      end
-    end
-  end
+  apv_skid #(
+      .WIDTH($bits(ps_req_t) + CTX_W)
+  ) u_request_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_abort),
+      .o_room (request_room),
+      .i_take (issue_take),
+      .i_data ({request, CTX_W'(issue_index)}),
+      .o_valid(request_valid_r),
+      .o_data ({request_r, request_ctx_r}),
+      .i_ready(i_ps_req_ready)
+  );
 
   assign o_ps_req_valid = request_valid_r;
   assign o_ps_req       = request_r;
@@ -439,10 +419,6 @@ module apv_search_lane
                 || (ctx_r[c].state == CTX_LINK_WAIT);
     end
   end
-
-  a_request_skid_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_skid_valid_r |-> request_valid_r)
-  else $error("apv_search_lane skid request without a request in front");
 
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ps_rsp_valid == response.valid)

@@ -5,6 +5,7 @@ SEARCH_TB_BIN := $(SEARCH_TB_DIR)/Vapv_search_tb
 SEARCH_TB_SEED ?= 11
 SEARCH_RTL := \
 	rtl/common/apv_pkg.sv \
+	rtl/common/apv_skid.sv \
 	rtl/search/apv_search_pkg.sv \
 	rtl/search/apv_search_arb.sv \
 	rtl/search/apv_search_isqrt.sv \
