@@ -13,7 +13,7 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` gives a worst negative slack of -2,455 ps at the slow corner, because Yosys leaves the nets into the SRAM macro pins unbuffered. Counting each macro pin as one gate load, no endpoint fails and the worst slack is +291 ps, before placement and wires. The worst group was the claim handshake between ``apv_search`` and ``apv_assign``, which has since been pipelined (a register stage on the claim table controls and a skid buffer on the search outputs). ``make synth`` has not been rerun on that change.
+     - Missed after two attempts. The best figure, from ``make synth`` after the claim path was pipelined, is a worst negative slack of -241.1 ps over 984 endpoints at the slow corner (the first run gave -2,455.4 ps). Every failing endpoint is a macro address of ``apv_pstore`` driven from the linking context of ``apv_tracks`` through the port arbiter, on nets that Yosys leaves unbuffered into 16 to 20 macros. With each macro pin counted as one gate load, no endpoint fails and the worst slack is +135.6 ps, before placement and wires. The fix, registered requests at the ports of ``apv_pstore``, is not made.
    * - Layout (``make pnr``)
      - Not run. The design has about 222,000 cells and 360 macros, well above what the layout flow handles whole, and no reduced-size or per-unit layout has been set up.
    * - Unbounded proof of the hold property

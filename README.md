@@ -58,8 +58,8 @@ make lint test elab mutants coverage formal
 | Link correctness, 10 pixels a frame | at least 99% | 99.216% of 131,825 links (98.940% when particles centred just outside the frame count as unknown) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 95.310% of 126,523 links | `measure-link-20` |
 | Linking time, 8,192 tracks | at most 400,000 cycles | 239,797 cycles with 8,170 tracks, worst steady linking 311,947 | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,736,020 bits | `synth` |
+| SRAM | under 3,000,000 bits | 2,736,032 bits | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | -2,455 ps with unbuffered macro pins, +291 ps with pin loads buffered | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | -241 ps with unbuffered macro pins (984 endpoints), +136 ps with macro pins as buffered loads | `synth` |
 
 The start-up linking, in which every track is born, took 476,554 cycles and is not covered by the linking time target. See `doc/known_issues.rst` for the timing miss and the other open items.
