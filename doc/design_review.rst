@@ -49,7 +49,7 @@ Findings
      - A 26-bit claim entry could not hold the no-match key (up to 65536 + 57600) and a valid bit.
      - medium
      - 31-bit entry: valid, holder 13 bits, key 17 bits.
-     - ``unit-assign`` (keys up to 65536 + 57600)
+     - ``unit-assign`` (keys up to 65536 + 57600) and ``max_r1``
    * - 8
      - The end-of-frame flush needed about 325 idle cycles, and a legal sensor leaves fewer. Peak FIFO entries had no frame tag.
      - medium
