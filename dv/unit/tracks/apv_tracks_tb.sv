@@ -618,41 +618,33 @@ module apv_tracks_tb
   bit save_linked_k[MAXP], save_linked_k1[MAXP];
 
   task automatic model_save(int k);
-    for (int t = 0; t < MT; t++) begin
-      save_valid[t] = m_valid[t];
-      save_px[t] = m_px[t];
-      save_py[t] = m_py[t];
-      save_vx[t] = m_vx[t];
-      save_vy[t] = m_vy[t];
-      save_gen[t] = m_gen[t];
-      save_age[t] = m_age[t];
-      save_gap[t] = m_gap[t];
-    end
+    save_valid = m_valid;
+    save_px = m_px;
+    save_py = m_py;
+    save_vx = m_vx;
+    save_vy = m_vy;
+    save_gen = m_gen;
+    save_age = m_age;
+    save_gap = m_gap;
     save_free = m_free;
-    save_hwm  = m_hwm;
-    for (int i = 0; i < MAXP; i++) begin
-      save_linked_k[i]  = m_linked[k][i];
-      save_linked_k1[i] = m_linked[k+1][i];
-    end
+    save_hwm = m_hwm;
+    save_linked_k = m_linked[k];
+    save_linked_k1 = m_linked[k+1];
   endtask
 
   task automatic model_restore(int k);
-    for (int t = 0; t < MT; t++) begin
-      m_valid[t] = save_valid[t];
-      m_px[t] = save_px[t];
-      m_py[t] = save_py[t];
-      m_vx[t] = save_vx[t];
-      m_vy[t] = save_vy[t];
-      m_gen[t] = save_gen[t];
-      m_age[t] = save_age[t];
-      m_gap[t] = save_gap[t];
-    end
+    m_valid = save_valid;
+    m_px = save_px;
+    m_py = save_py;
+    m_vx = save_vx;
+    m_vy = save_vy;
+    m_gen = save_gen;
+    m_age = save_age;
+    m_gap = save_gap;
     m_free = save_free;
-    m_hwm  = save_hwm;
-    for (int i = 0; i < MAXP; i++) begin
-      m_linked[k][i]   = save_linked_k[i];
-      m_linked[k+1][i] = save_linked_k1[i];
-    end
+    m_hwm = save_hwm;
+    m_linked[k] = save_linked_k;
+    m_linked[k+1] = save_linked_k1;
     expected.delete();
   endtask
 
