@@ -81,7 +81,8 @@ Bits     Field     Meaning
 63:60    type      1 TRK, 2 NEW, 3 END, 4 EOB
 59:56    flags     TRK and NEW: bit 0 fallback fit, bit 1 saturated.
                    END: reason (1 lost, 2 late, 3 stop).
-                   EOB: bit 0 late, bit 1 skipped, bit 2 stop.
+                   EOB: bit 0 late, bit 1 skipped, bit 2 stop,
+                   bit 3 counts lost.
 55:32    frame     Frame number
 31:0     id        Track ID (TRK, NEW, END); see EOB below
 =======  ========  ====================================================
@@ -98,17 +99,17 @@ Bits     Field  Meaning
 15:0     age    Track age in frames
 =======  =====  ====================================================
 
-A TRK record gives a track's point in its frame. A NEW record gives the first point of a newly born track, in the frame before its first TRK, and has age 0. An END record gives the track's last stored position and age, with the frame in which it ended.
+A TRK record gives a track's point in its frame. A NEW record gives the first point of a new one-point track, and has age 0. An END record gives the track's last stored position and age, with the frame of its batch. A particle that is seen in one frame only leaves as NEW, and its track ends in the next batch with END reason lost and age 0, so a host can discard such pairs.
 
-The end-of-batch record (EOB) closes the batch of one linking. For linking k its frame field is k+1.
+The end-of-batch record (EOB) closes the batch of one linking. For linking k its frame field is k+1. The update pass of a run's first frame f0 has a batch of its own, with frame field f0.
 
 ======  =====================  ==================================================
 Beat    Bits                   Field
 ======  =====================  ==================================================
 0       31:16                  Detection drops of frame k+1 (FIFO full plus over
                                the cap), saturating at 65535
-0       15:0                   Link drops of frame k (unlinked plus late),
-                               saturating at 65535
+0       15:0                   Link drops of frame k+1 (no free track slot plus
+                               late), saturating at 65535
 1       63:48                  TRK records in the batch
 1       47:32                  NEW records in the batch
 1       31:16                  END records in the batch
@@ -122,13 +123,15 @@ Record order
 
 The batch of linking k contains, in this order:
 
-#. END records with reason lost, in track slot order.
-#. For every frame-(k+1) particle in walk order (bin rows top to bottom, bins left to right, and inside a bin from the highest particle index to the lowest): a TRK record if the particle was claimed by a track, or a NEW record followed by a TRK record with the same ID if a track was born on it.
-#. END records with reason late, in track slot order, if the linking reached its deadline.
+#. END records with reason lost or late, in track slot order.
+#. For every frame-(k+1) particle in walk order (bin rows top to bottom, bins left to right, and inside a bin from the highest particle index to the lowest): a TRK record if a track holds the particle, or else a NEW record if a one-point track was started on it.
+#. END records with reason late, in track slot order, only when a reopened frame-(k+1) slot cut the walk (Arua-PTV processing, Frame schedule).
 #. END records with reason stop, in track slot order, after the last linking before a stop.
 #. One EOB record.
 
-The first frame of a run has no batch before it, so its particles leave as NEW records or link drops only. The last batch of a run, with the stop bit, carries frame L+1 of the empty stand-in frame and a stored count of 0, and the next run's first frame takes the same number L+1. Batches leave in linking order. The batch whose EOB carries frame k+1 holds the TRK records of frame k+1 and the NEW records of frame k, because a birth needs frames k, k+1 and k+2. So NEW records leave three frames behind the sensor, and a host that needs every record of frame f waits for the EOB of frame f+1. Every detected particle of a frame leaves exactly once: as TRK, as NEW, or in a drop count. For frame f, the particles stored equal TRK records with frame f (batch f-1), plus NEW records with frame f (batch f), plus the link drops of frame f (batch f).
+The batch of a run's first frame f0 holds NEW records in walk order of frame f0, then its EOB. Batches leave in linking order, and every record of frame f, TRK, NEW and END alike, leaves in the batch whose EOB carries frame f. The record stream therefore runs two frames behind the sensor: the batch of frame k+1 leaves while frame k+3 is received.
+
+Every detected particle leaves exactly once, as TRK, as NEW, or in a drop count, and the accounting of frame f closes in its own batch: the particles stored for frame f equal the TRK and NEW records of that batch plus its link drops. Detection drops (FIFO full and over the cap) are reported in the same EOB. The last batch of a run, with the stop bit, carries frame L+1 of the empty stand-in frame and a stored count of 0. The next run's first frame takes the same number L+1, and its own batch follows.
 
 Registers
 ---------
@@ -138,7 +141,8 @@ Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; w
 =======  ================  ======  ===============================================
 Offset   Name              Access  Contents
 =======  ================  ======  ===============================================
-0x00     ``ID``            RO      0x41505601
+0x00     ``ID``            RO      0x41505610: 31:8 "APV", 7:4 major and 3:0 minor
+                                   version (1.0)
 0x04     ``CTRL``          RW      bit 0 run (reset 0)
 0x08     ``GEOM0``         RW      10:0 width (1280), 26:16 height (1024)
 0x0C     ``GEOM1``         RW      9:0 black level (64)
@@ -147,32 +151,34 @@ Offset   Name              Access  Contents
 0x14     ``DETECT1``       RW      6:0 censor (0x0C = 3.0), 14:8 edge (0x10 = 4.0),
                                    22:16 k (0x14 = 6.0)
 0x18     ``LINK0``         RW      6:0 r1 (0x14 = 6.0), 14:8 r2 (0x0A = 2.5),
-                                   22:16 rb (0x22 = 20.0)
+                                   22:16 rb (0x22 = 20.0, at most 0x24 = 24.0)
 0x1C     ``LINK1``         RW      2:0 max_cand (4), 9:8 gap (1)
-0x20     ``IRQ_STATUS``    W1C     0 batch done, 1 drop, 2 late, 3 input error
+0x20     ``IRQ_STATUS``    W1C     0 batch done, 1 drop, 2 late, 3 input error,
+                                   4 accounting lost
 0x24     ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS`` (reset 0)
 0x28     ``STAT_CLEAR``    WO      Writing 1 to bit 0 clears every STAT counter
 0x40     ``STAT_FRAMES``   RO      Frames processed
 0x44     ``STAT_PEAKS``    RO      Peaks detected, stored or dropped
 0x48     ``STAT_TRACKS``   RO      Live tracks now
-0x4C     ``STAT_BORN``     RO      Tracks born
+0x4C     ``STAT_BORN``     RO      One-point tracks started (NEW records)
 0x50     ``STAT_ENDED``    RO      Tracks ended, every reason
 0x54     ``STAT_DROP_FIFO``  RO    Peaks dropped because the peak FIFO was full
 0x58     ``STAT_DROP_CAP``   RO    Peaks dropped after the 8,192th of a frame
-0x5C     ``STAT_DROP_LINK``  RO    Particles that left unlinked
-0x60     ``STAT_DROP_TABLE`` RO    Births refused because the track table was full
+0x5C     ``STAT_DROP_LINK``  RO    Link drops, no free slot plus late
+0x60     ``STAT_DROP_TABLE`` RO    Particles that found no free track slot
 0x64     ``STAT_LATE``     RO      Tracks ended late
 0x68     ``STAT_INPUT_ERR``  RO    Malformed input events
 0x6C     ``STAT_DROP_LATE``  RO    Particles dropped by the late path
 0x70     ``LINK_CYCLES``   RO      Cycles of the last finished linking
 0x74     ``LINK_SEARCH``   RO      Cycles of its claim rounds, clearing included
 0x78     ``LINK_COAST``    RO      Cycles of its coast and end pass
-0x7C     ``LINK_UPDATE``   RO      Cycles of its update and birth pass
+0x7C     ``LINK_UPDATE``   RO      Cycles of its update pass
 0x80     ``LINK_TRACKS``   RO      Live tracks at its start
 0x84     ``LINK_MAX``      RO      Largest ``LINK_CYCLES`` since the last clear
+0x88     ``STAT_ACCT_LOST``  RO    Batches whose frame counts were lost
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the late pass, the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
 
 Float factors
 ~~~~~~~~~~~~~
@@ -191,7 +197,8 @@ width        Bits 1:0 are cleared, then the value is clamped to 64 to MAX_WIDTH
 height       Clamped to 16 to MAX_HEIGHT
 max_cand     0 becomes 1, and values above 4 become 4
 r1, r2       An exponent above 2 becomes 0x17 (7.5 pixels)
-rb           An exponent above 4 becomes 0x27 (30 pixels)
+rb           A value above 24 pixels (an exponent above 4, or exponent 4 with a
+             mantissa above 4) becomes 0x24 (24 pixels)
 ===========  ===================================================================
 
 Shadow registers and commit
@@ -202,7 +209,7 @@ Writes to ``CTRL``, ``GEOM``, ``DETECT`` and ``LINK`` land in shadow registers, 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, and input error by any malformed input case.
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, input error by any malformed input case, and accounting lost by an EOB with the counts-lost bit.
 
 Reset
 -----
@@ -212,4 +219,4 @@ Reset clears every control register, counter, slot descriptor, queue pointer and
 Timing-dependent outcomes
 -------------------------
 
-Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds, as long as linking stays fewer than 32 frames behind the latest closed frame.
+Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds, as long as linking stays fewer than 32 frames behind the latest closed frame. Beyond that, the batch is flagged as described under the frame schedule of the processing specification.

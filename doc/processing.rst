@@ -96,34 +96,50 @@ A radius factor with mantissa m and exponent e gives the squared radius ``rsq = 
 Linking
 -------
 
-Linking k uses frames k, k+1 and k+2 and the LINK values of frame k+2. Each live track has a position p (11.5), a velocity v (signed, 1/32 pixel, saturated to -1023 to 1023 per axis), an age (saturating at 4095), a gap count and an ID. Every particle of a stored frame has a linked bit, clear when stored.
+Linking k uses frames k+1 and k+2 and the LINK values of frame k+2. Each live track has a position p (11.5), a velocity v (signed, 1/32 pixel, saturated to -1023 to 1023 per axis), a one-point flag, an age (saturating at 4095), a gap count and an ID. A one-point track was started from a single particle in the linking before. It has no velocity yet (v = 0), and its age is 0. Every other live track is established. The tracks of linking k are the live tracks at its start, and their latest point or prediction is in frame k.
 
-Track search
-  For track t, ``q1 = p + v``, not clamped. Its candidates are the frame-(k+1) particles c with ``dist2(c, q1) <= r1sq``, of which the ``max_cand`` smallest by (dist2, index) are kept. For each kept candidate, ``q2 = 3c - 2p - v``. If some frame-(k+2) particle lies within r2 of q2, the key is the smallest such dist2. Otherwise the key is ``65536 + dist2(c, q1)``. The ranked list orders the kept candidates by (key, index), and rank 0 is the first.
+Established search
+  For an established track t, ``q1 = p + v``, not clamped. Its candidates are the frame-(k+1) particles c with ``dist2(c, q1) <= r1sq``, of which the ``max_cand`` smallest by (dist2, index) are kept. For each kept candidate, ``q2 = 3c - 2p - v``. If some frame-(k+2) particle lies within r2 of q2, the key is the smallest such dist2. Otherwise the key is ``2^20 + dist2(c, q1)``.
+
+One-point search
+  For a one-point track t at p, the near particles are the frame-(k+1) particles c with ``dist2(c, p) <= rbsq``, of which at most the 8 smallest by (dist2, index) are taken, in that order. A near particle c is confirmed when some frame-(k+2) particle lies within r2 of its straight continuation ``q2 = 2c - p``, not clamped. The candidates are the first ``max_cand`` confirmed near particles in that order, and the key of each is ``2^21`` plus the smallest dist2 of a frame-(k+2) particle from q2, the same miss distance that ranks the candidates of an established track. An unconfirmed near particle is never a candidate.
+
+  The key is the continuation miss, not the distance from p, because a one-point track that takes its nearest confirmed particle links wrongly where particles move further than their spacing: on the 10-pixel vortex of the link correctness measurement the reference model gave 97.8% correct links with the distance key and 99.6% with the miss key.
+
+Keys and ranks
+  A key is 22 bits: bit 21 is set for a one-point track, bit 20 is set for an established candidate with no frame-(k+2) match, and bits 19:0 hold a squared distance (the miss distance, or for a no-match key the distance from q1). The ranked list of a track orders its candidates by (key, index), and rank 0 is the first. Every key of an established track is below every key of a one-point track, so a one-point track never takes a particle from an established track.
 
 Claim rounds
-  Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims.
+  Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims. Inside each round every established track is searched before any one-point track, which matters only when the linking is cut at its deadline.
 
 Coast and end
-  In slot order, a live track that holds nothing after round 3 coasts when its gap count is below the gap register: ``p = p + v`` clamped to 0 to 32 (W - 1) and 0 to 32 (H - 1) of frame k+1's programmed geometry, gap + 1, age + 1. Otherwise it ends with END reason lost, giving frame k+1 and its position and age before the pass, and its slot is freed.
+  The pass visits the live tracks in slot order. A track that holds nothing after round 3 ends with END reason lost when it is a one-point track or when its gap count has reached the gap register, and otherwise it coasts: ``p = p + v`` clamped to 0 to 32 (W - 1) and 0 to 32 (H - 1) of frame k+1's programmed geometry, gap + 1, age + 1. An END record gives frame k+1 and the position and age before the pass, and the track's slot is freed.
 
-Update and birth
-  In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, and it emits TRK. A particle that nobody holds looks for the nearest frame-k orphan o, a frame-k particle whose linked bit is clear, with ``dist2(o, c) <= rbsq`` and such that some frame-(k+2) particle lies within r2 of ``2c - o``. The nearest is the smallest by (dist2, index). If one is found and a track slot is free, a track is born with ``p = c``, ``v = c - o`` and age 1, and it emits NEW for o with age 0 and then TRK for c with age 1. If no slot is free the birth is refused and counted. Each TRK sets the linked bit of its particle, and each birth also sets the linked bit of o, before the next particle of the walk is looked at.
+  Every frame-(k+1) particle that no track holds will need a free slot in the update pass, and a measured particle outranks a prediction. Let U be the number of frame-(k+1) particles held by no track after round 3, F the number of free slots before the pass (``MAX_TRACKS`` minus the live tracks), and E the number of tracks that end by the rule above. When ``U > F + E``, the first ``U - F - E`` tracks in slot order that would coast end instead, with END reason lost, as above.
 
-Unlinked particles
-  After the walk, every frame-k particle whose linked bit is still clear is counted as a link drop of frame k.
+Update
+  In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, one-point flag clear, and it emits TRK. A particle that no track holds starts a one-point track in a free slot, with ``p = c``, ``v = 0``, age 0 and gap 0, and it emits NEW with frame k+1 and age 0. If no slot is free the particle is a link drop of frame k+1, counted as a table drop. The coast and end pass leaves enough free slots whenever ``MAX_TRACKS`` is at least ``MAX_PARTICLES``.
+
+First frame of a run
+  The first frame f0 of a run has no linking before it. As soon as f0 closes, an update pass over frame f0 runs alone: every particle of f0 starts a one-point track and emits NEW with frame f0, in walk order, and the batch closes with an EOB record for frame f0. Linking f0 starts after that pass, once frame f0+2 has closed, and its tracks are these one-point tracks.
 
 Track slots and IDs
-  A freed slot is pushed on a free list. A birth takes the most recently freed slot, or else the lowest slot never used since reset. A slot taken from the free list gets its old generation plus one, modulo 256, and a slot used for the first time gets generation 0. The ID is ``generation * 8192 + slot``.
+  A freed slot is pushed on a free list. A new track takes the most recently freed slot, or else the lowest slot never used since reset. A slot taken from the free list gets its old generation plus one, modulo 256, and a slot used for the first time gets generation 0. The ID is ``generation * 8192 + slot``.
 
 Frame schedule
 --------------
 
-Frame f is stored in slot f mod 4. It closes when its last record and its last bin head are written. Linking k starts when frame k+2 has closed and linking k-1 has finished. The first linking after reset, or after a restart, is linking f0 for the first frame f0 of that run, and no track exists before it. Linking k must finish before frame k+3 closes. If frame k+3 closes first, linking k stops reading the store, every live track that has not yet had its frame-(k+1) outcome ends with END reason late, and the frame-k particles not yet linked are counted as link drops of frame k.
+Frame f is stored in slot f mod 4. It closes when its last record and its last bin head are written. Linking k starts when frame k+2 has closed and linking k-1 has finished, or for k = f0 the update pass of the first frame. Linking k must finish before frame k+3 closes.
 
-A linking whose frame k or k+1 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late, and its EOB has the late and skipped bits set. Every EOB, including those of late and skipped linkings, reports the stored count of frame k+1 and the link drops of frame k. A frame-(k+1) particle that a late or skipped linking did not report stays an orphan for linking k+1, and if that linking is also late or skipped it is counted there as a link drop of frame k+1. The counts of the last 32 closed frames are kept for this, so the rule holds while linking stays fewer than 32 frames behind the latest closed frame.
+If frame k+3 closes first, linking k issues no further search. Claims already applied stand. A track that holds a particle keeps it, and a track that had already been given its final outcome (no candidate left, or three rounds done) is handled by the coast and end pass as usual. Every other track ends in the coast and end pass with END reason late, in slot order among the lost END records, and the EOB has the late bit set. Tracks that end late count in E of the slot rule, because they free their slots too. The update pass then runs to the end, so every frame-(k+1) particle is still reported as TRK or NEW. Which tracks end late depends on cycle timing.
+
+A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit.
+
+The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it.
+
+The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 for both, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
 
 Stop, geometry change and restart
 ---------------------------------
 
-A run ends at a start-of-frame beat where ``CTRL.run`` is 0, or where the committed width or height differs from that of the previous numbered frame, while the run has at least one numbered frame. A start of frame that is ignored because the previous frame's last row is still being evaluated also ends the run, because its registers are committed. The end of a run travels in order with the frames, after the close of the run's last frame L and before the start of the next run's first frame, which is frame L+1. The frames already received are linked to the end: linkings L-1 and L read every frame after L as an empty frame and use the LINK copy of frame L. Frames of the new run are stored at once, in their own slots, with the usual deadlines. Linking L skips its claim rounds and its walk, every live track takes the coast and end pass as holding nothing, and then every track still live ends with END reason stop, in slot order, before that batch's EOB, which has the stop bit set. So every stored particle of the old run has left. The first linking of the new run is linking L+1, and it starts only after linking L has finished. Track slots, the free list and generations carry on across a stop.
+A run ends at a start-of-frame beat where ``CTRL.run`` is 0, or where the committed width or height differs from that of the previous numbered frame, while the run has at least one numbered frame. A start of frame that is ignored because the previous frame's last row is still being evaluated also ends the run, because its registers are committed. The end of a run travels in order with the frames, after the close of the run's last frame L and before the start of the next run's first frame, which is frame L+1. The frames already received are linked to the end: linkings L-1 and L read every frame after L as an empty frame, which has the geometry and the LINK copy of frame L. Frames of the new run are stored at once, in their own slots, with the usual deadlines. Linking L skips its claim rounds and its update pass, every live track takes the coast and end pass as holding nothing, and then every track still live ends with END reason stop, in slot order, before that batch's EOB, which has the stop bit set. So every stored particle of the old run has left. A run of one frame f0 = L has its first-frame pass and then linking L alone, in which every one-point track ends lost before the stop records. The first frame of the new run is frame L+1, and its update pass starts only after linking L has finished. Track slots, the free list and generations carry on across a stop.
