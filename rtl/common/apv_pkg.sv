@@ -38,16 +38,16 @@ package apv_pkg;
   localparam int unsigned GAP_W = 2;
   localparam int unsigned RANK_W = 2;
   localparam int unsigned ROUND_W = 2;
-  localparam int unsigned DIST_W = 16;
-  localparam int unsigned KEY_W = DIST_W + 1;
-  localparam int unsigned BIRTH_DIST_W = 20;
+  localparam int unsigned DIST_W = 20;
+  localparam int unsigned KEY_W = DIST_W + 2;
+  localparam int unsigned ONE_POINT_CANDS = 8;
   localparam int unsigned DROP_W = 20;
 
   // Peak FIFO and store
   localparam int unsigned PEAK_FIFO_PEAKS = 640;
   localparam int unsigned PEAK_FIFO_DEPTH = 644;
-  localparam int unsigned PS_READ_LATENCY = 2;
-  localparam int unsigned LOOKUP_LATENCY = 2;
+  localparam int unsigned PS_READ_LATENCY = 4;
+  localparam int unsigned LOOKUP_LATENCY = 3;
 
   // Detection pipeline constants that the model reproduces
   localparam int unsigned CENSOR_LAG_BEATS = 4;
@@ -55,7 +55,7 @@ package apv_pkg;
 
   // Register map
   localparam int unsigned AXIL_ADDR_W = 8;
-  localparam logic [31:0] APV_ID_VALUE = 32'h4150_5601;
+  localparam logic [31:0] APV_ID_VALUE = 32'h4150_5610;
 
   // Small floating factor (1 + m/8) * 2^e, e two's complement
   typedef struct packed {
@@ -212,11 +212,9 @@ package apv_pkg;
   } slot_desc_t;
 
   // Particle store access port
-  typedef enum logic [1:0] {
-    PS_HEAD   = 2'd0,
-    PS_REC    = 2'd1,
-    PS_LINKED = 2'd2,
-    PS_SET    = 2'd3
+  typedef enum logic {
+    PS_HEAD = 1'b0,
+    PS_REC  = 1'b1
   } ps_op_e;
 
   typedef struct packed {
@@ -228,7 +226,6 @@ package apv_pkg;
   typedef struct packed {
     head_t head;
     prec_t rec;
-    logic  linked;
   } ps_rsp_t;
 
   // Linking context, stable while one linking runs
@@ -241,7 +238,7 @@ package apv_pkg;
     logic [DIM_W-1:0]        height;
     logic [DIST_W-1:0]       r1_sq;
     logic [DIST_W-1:0]       r2_sq;
-    logic [BIRTH_DIST_W-1:0] rb_sq;
+    logic [DIST_W-1:0]       rb_sq;
     logic [2:0]              max_cand;
     logic                    empty_k1;
     logic                    empty_k2;
@@ -256,21 +253,24 @@ package apv_pkg;
     logic [COUNT_W-1:0] tracks;
   } link_perf_t;
 
-  // Search jobs and results
-  typedef enum logic {
-    JOB_TRACK = 1'b0,
-    JOB_BIRTH = 1'b1
-  } job_kind_e;
+  // Claim key: one-point bit, no-match bit, squared distance
+  typedef struct packed {
+    logic              one_point;
+    logic              no_match;
+    logic [DIST_W-1:0] distance;
+  } key_t;
 
-  localparam int unsigned JOB_TAG_W = 4;
+  // Search jobs and results. A one-point track has a position and no velocity yet.
+  typedef enum logic {
+    JOB_ESTABLISHED = 1'b0,
+    JOB_ONE_POINT   = 1'b1
+  } job_kind_e;
 
   typedef struct packed {
     job_kind_e               kind;
-    logic [JOB_TAG_W-1:0]    tag;
     logic [TRK_W-1:0]        track;
     logic [ROUND_W-1:0]      round;
     logic [RANK_W-1:0]       rank;
-    logic [PART_W-1:0]       particle;
     logic [POS_W-1:0]        px;
     logic [POS_W-1:0]        py;
     logic signed [VEL_W-1:0] vx;
@@ -283,25 +283,14 @@ package apv_pkg;
     logic [RANK_W-1:0]  rank;
     logic               has_cand;
     logic [PART_W-1:0]  particle;
-    logic [KEY_W-1:0]   key;
+    key_t               key;
   } claim_t;
 
-  typedef struct packed {
-    logic [JOB_TAG_W-1:0] tag;
-    logic                 found;
-    logic [PART_W-1:0]    orphan;
-    logic [POS_W-1:0]     ox;
-    logic [POS_W-1:0]     oy;
-    logic [AMP_W-1:0]     amp;
-    logic                 sat;
-    logic                 fallback;
-  } birth_t;
-
-  // Claim table entry and per-track round state
+  // Claim table entry, 36 bits, and per-track round state, 5 bits
   typedef struct packed {
     logic             valid;
     logic [TRK_W-1:0] holder;
-    logic [KEY_W-1:0] key;
+    key_t             key;
   } claim_entry_t;
 
   typedef struct packed {
@@ -353,6 +342,7 @@ package apv_pkg;
     logic       drop_table;
     logic       late;
     logic       drop_late;
+    logic       acct_lost;
     logic       batch_done;
   } stat_evt_t;
 

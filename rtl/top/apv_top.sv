@@ -48,7 +48,10 @@ module apv_top
     output logic o_irq
 );
 
-  localparam int unsigned PS_PORTS = 3;
+  // Store ports: search lanes 0 and 1 on frame k+1, then on frame k+2, then apv_tracks
+  localparam int unsigned SEARCH_PORTS = 4;
+  localparam int unsigned PS_PORTS = SEARCH_PORTS + 1;
+  localparam int unsigned TRACKS_PORT = SEARCH_PORTS;
 
   // Configuration
   cfg_t                       cfg_next;
@@ -86,15 +89,13 @@ module apv_top
   logic                       claim_valid;
   logic                       claim_ready;
   claim_t                     claim;
-  logic                       birth_valid;
-  logic                       birth_ready;
-  birth_t                     birth;
   logic                       search_abort;
   logic                       search_idle;
   logic                       clear_valid;
   logic        [ COUNT_W-1:0] clear_count;
   logic                       clear_done;
   logic                       claim_applied;
+  logic        [ COUNT_W-1:0] held_count;
   logic                       lookup_valid;
   logic                       lookup_ready;
   lookup_req_t                lookup;
@@ -231,14 +232,11 @@ module apv_top
       .o_claim_valid (claim_valid),
       .i_claim_ready (claim_ready),
       .o_claim       (claim),
-      .o_birth_valid (birth_valid),
-      .i_birth_ready (birth_ready),
-      .o_birth       (birth),
-      .o_ps_req_valid(ps_req_valid[1:0]),
-      .i_ps_req_ready(ps_req_ready[1:0]),
-      .o_ps_req      (ps_req[1:0]),
-      .i_ps_rsp_valid(ps_rsp_valid[1:0]),
-      .i_ps_rsp      (ps_rsp[1:0])
+      .o_ps_req_valid(ps_req_valid[SEARCH_PORTS-1:0]),
+      .i_ps_req_ready(ps_req_ready[SEARCH_PORTS-1:0]),
+      .o_ps_req      (ps_req[SEARCH_PORTS-1:0]),
+      .i_ps_rsp_valid(ps_rsp_valid[SEARCH_PORTS-1:0]),
+      .i_ps_rsp      (ps_rsp[SEARCH_PORTS-1:0])
   );
 
   apv_assign #(
@@ -254,6 +252,7 @@ module apv_top
       .o_claim_ready     (claim_ready),
       .i_claim           (claim),
       .o_applied         (claim_applied),
+      .o_held_count      (held_count),
       .i_lookup_valid    (lookup_valid),
       .o_lookup_ready    (lookup_ready),
       .i_lookup          (lookup),
@@ -279,23 +278,21 @@ module apv_top
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
-      .i_birth_valid     (birth_valid),
-      .o_birth_ready     (birth_ready),
-      .i_birth           (birth),
       .o_clear_valid     (clear_valid),
       .o_clear_count     (clear_count),
       .i_clear_done      (clear_done),
       .i_claim_applied   (claim_applied),
+      .i_held_count      (held_count),
       .o_lookup_valid    (lookup_valid),
       .i_lookup_ready    (lookup_ready),
       .o_lookup          (lookup),
       .i_lookup_rsp_valid(lookup_rsp_valid),
       .i_lookup_rsp      (lookup_rsp),
-      .o_ps_req_valid    (ps_req_valid[2]),
-      .i_ps_req_ready    (ps_req_ready[2]),
-      .o_ps_req          (ps_req[2]),
-      .i_ps_rsp_valid    (ps_rsp_valid[2]),
-      .i_ps_rsp          (ps_rsp[2]),
+      .o_ps_req_valid    (ps_req_valid[TRACKS_PORT]),
+      .i_ps_req_ready    (ps_req_ready[TRACKS_PORT]),
+      .o_ps_req          (ps_req[TRACKS_PORT]),
+      .i_ps_rsp_valid    (ps_rsp_valid[TRACKS_PORT]),
+      .i_ps_rsp          (ps_rsp[TRACKS_PORT]),
       .o_rec_tvalid      (o_rec_tvalid),
       .i_rec_tready      (i_rec_tready),
       .o_rec_tdata       (o_rec_tdata),
