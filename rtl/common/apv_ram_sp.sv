@@ -1,9 +1,13 @@
 // Single-port RAM wrapper
 
-module apv_ram_sp #(
-    parameter int unsigned DEPTH  = 1024,
-    parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+module apv_ram_sp
+  import apv_ram_pkg::*;
+#(
+    parameter int unsigned DEPTH             = 1024,
+    parameter int unsigned WIDTH             = 32,
+    parameter int unsigned ADDR_W            = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit          REGISTERED_INPUTS = 1'b0,
+    parameter ram_shape_e  SHAPE             = RAM_SHAPE_AUTO
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -14,301 +18,314 @@ module apv_ram_sp #(
 );
 
 `ifdef APV_SRAM_MACROS
-  // Arrays above 4,096 bits go to macros, smaller ones stay flops
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
-
-  // One-port macro shapes of the PDK
-  localparam int unsigned SHAPES = 15;
-  // verilog_format: off
-  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{
-      2048, 256,  64, 256, 256, 128, 64, 64, 64, 256, 256, 32, 512, 64, 64};
-  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{
-        39, 256, 256,  32,  34,  64, 21, 25, 28, 128,  64, 46,   8, 20, 22};
-  // verilog_format: on
-
-  // Count 1,024 bits extra per macro for its halo and pins, so that a tiling of many small
-  // macros loses to one that wastes a few bits.
-  localparam int unsigned MACRO_OVERHEAD_BITS = 1024;
-
-  // Cost one column of macros
-  function automatic int unsigned column_cost(int unsigned macro_depth, int unsigned macro_width);
-    int unsigned rows;
-    rows = (DEPTH + macro_depth - 1) / macro_depth;
-    return rows * (macro_depth * macro_width + MACRO_OVERHEAD_BITS);
-  endfunction
-
-  // Pick full columns of one shape, closed by at most one column of another
-  function automatic int unsigned pick_tiling();
-    int unsigned best_cost;
-    int unsigned best;
-    best_cost = '1;
-    best = 0;
-    for (int unsigned main = 0; main < SHAPES; main++) begin
-      for (int unsigned rest = 0; rest <= SHAPES; rest++) begin
-        int unsigned full;
-        int unsigned left;
-        int unsigned cost;
-        if (rest == SHAPES) begin
-          full = (WIDTH + SHAPE_WIDTH[main] - 1) / SHAPE_WIDTH[main];
-          cost = full * column_cost(SHAPE_DEPTH[main], SHAPE_WIDTH[main]);
-        end else begin
-          full = WIDTH / SHAPE_WIDTH[main];
-          left = WIDTH - full * SHAPE_WIDTH[main];
-          if (full == 0 || left == 0 || SHAPE_WIDTH[rest] < left) begin
-            continue;
-          end
-          cost = full * column_cost(SHAPE_DEPTH[main], SHAPE_WIDTH[main]) +
-              column_cost(SHAPE_DEPTH[rest], SHAPE_WIDTH[rest]);
-        end
-        if (cost < best_cost) begin
-          best_cost = cost;
-          best = main * (SHAPES + 1) + rest;
-        end
-      end
-    end
-    return best;
-  endfunction
+  localparam bit MACRO_BUILD = 1'b1;
 `else
-  localparam bit MACROS = 1'b0;
+  localparam bit MACRO_BUILD = 1'b0;
 `endif
+  localparam bit MACROS = MACRO_BUILD && (DEPTH * WIDTH > RAM_FLOP_MAX_BITS);
+
+  logic             read_valid;
+  logic [WIDTH-1:0] read_data;
+
+  if (SHAPE != RAM_SHAPE_AUTO && RAM_SHAPE_TWO_PORT[SHAPE]) begin : g_bad_shape
+    $error("apv_ram_sp cannot take a register file shape");
+  end
 
   if (MACROS) begin : g_macro
 `ifdef APV_SRAM_MACROS
-    localparam int unsigned TILING = pick_tiling();
-    localparam int unsigned MAIN_SHAPE = TILING / (SHAPES + 1);
-    localparam int unsigned REST_SHAPE = TILING % (SHAPES + 1);
-    localparam int unsigned MAIN_WIDTH = SHAPE_WIDTH[MAIN_SHAPE];
-    localparam int unsigned MAIN_COLUMNS = (REST_SHAPE == SHAPES) ?
-        (WIDTH + MAIN_WIDTH - 1) / MAIN_WIDTH : WIDTH / MAIN_WIDTH;
-    localparam int unsigned COLUMNS = MAIN_COLUMNS + ((REST_SHAPE == SHAPES) ? 0 : 1);
+    localparam ram_tiling_t TILING = ram_tiling(DEPTH, WIDTH, 1'b0, SHAPE);
+    localparam int unsigned MAIN_WIDTH = RAM_SHAPE_WIDTH[TILING.main_shape];
 
-    logic             read_r;
-    logic [WIDTH-1:0] read_data;
-    logic [WIDTH-1:0] hold_r;
-
-    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-      localparam int unsigned SHAPE = (column < MAIN_COLUMNS) ? MAIN_SHAPE : REST_SHAPE;
-      localparam int unsigned MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
-      localparam int unsigned MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
-      localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-      localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    for (genvar column = 0; column < TILING.columns; column++) begin : g_column
+      localparam int unsigned INDEX = (column < TILING.main_columns) ?
+          TILING.main_shape : TILING.rest_shape;
+      localparam int unsigned MACRO_WIDTH = RAM_SHAPE_WIDTH[INDEX];
+      localparam int unsigned MACRO_ADDR_W = $clog2(RAM_SHAPE_DEPTH[INDEX]);
+      localparam int unsigned ROWS = ram_rows(DEPTH, INDEX);
       localparam int unsigned LSB = column * MAIN_WIDTH;
       localparam int unsigned SLICE_W = (WIDTH - LSB < MACRO_WIDTH) ? WIDTH - LSB : MACRO_WIDTH;
       localparam int unsigned WIDE_W = ADDR_W + MACRO_ADDR_W;
 
       logic [      WIDE_W-1:0] wide_addr;
-      logic [MACRO_ADDR_W-1:0] macro_addr;
-      logic [       ROW_W-1:0] row;
-      logic [       ROW_W-1:0] row_r;
-      logic [ MACRO_WIDTH-1:0] macro_wdata;
-      logic [ MACRO_WIDTH-1:0] macro_rdata [ROWS];
+      logic [        ROWS-1:0] select;
+      logic [        ROWS-1:0] pin_ce;
+      logic                    pin_we;
+      logic [MACRO_ADDR_W-1:0] pin_addr;
+      logic [ MACRO_WIDTH-1:0] pin_wdata;
+      logic [        ROWS-1:0] read_row_r;
+      logic [ MACRO_WIDTH-1:0] macro_rdata  [ROWS];
+      logic [ MACRO_WIDTH-1:0] column_rdata;
 
-      // Split the address into macro row and word
+      // Decode the macro row of the request
       assign wide_addr = WIDE_W'(i_addr);
-      assign macro_addr = wide_addr[MACRO_ADDR_W-1:0];
-      assign row = ROW_W'(wide_addr >> MACRO_ADDR_W);
-      assign macro_wdata = MACRO_WIDTH'(i_wdata[LSB+:SLICE_W]);
 
-      // Remember which row was read
-      always_ff @(posedge i_clk) begin
-        if (i_en && !i_we) begin
-          row_r <= row;
+      always_comb begin
+        for (int row = 0; row < ROWS; row++) begin
+          select[row] = i_en && ((wide_addr >> MACRO_ADDR_W) == WIDE_W'(row));
         end
       end
 
-      assign read_data[LSB+:SLICE_W] = macro_rdata[row_r][SLICE_W-1:0];
+      // Drive the pins of this column from its own flops. Synthesis keeps the copies apart, so
+      // that every flop drives the macros of one column only.
+      if (REGISTERED_INPUTS) begin : g_pins
+        (* keep *)logic [        ROWS-1:0] ce_r;
+        (* keep *)logic                    we_r;
+        (* keep *)logic [MACRO_ADDR_W-1:0] addr_r;
+        (* keep *)logic [ MACRO_WIDTH-1:0] wdata_r;
 
-      for (genvar index = 0; index < ROWS; index++) begin : g_row
-        logic select;
+        always_ff @(posedge i_clk) begin
+          ce_r    <= select;
+          we_r    <= i_we;
+          addr_r  <= wide_addr[MACRO_ADDR_W-1:0];
+          wdata_r <= MACRO_WIDTH'(i_wdata[LSB+:SLICE_W]);
+        end
 
-        assign select = i_en && (row == ROW_W'(index));
+        assign pin_ce    = ce_r;
+        assign pin_we    = we_r;
+        assign pin_addr  = addr_r;
+        assign pin_wdata = wdata_r;
+      end else begin : g_pins
+        assign pin_ce    = select;
+        assign pin_we    = i_we;
+        assign pin_addr  = wide_addr[MACRO_ADDR_W-1:0];
+        assign pin_wdata = MACRO_WIDTH'(i_wdata[LSB+:SLICE_W]);
+      end
 
-        case (SHAPE)
+      // Remember which row was read
+      always_ff @(posedge i_clk) begin
+        read_row_r <= pin_ce & {ROWS{!pin_we}};
+      end
+
+      // Select the row read
+      always_comb begin
+        column_rdata = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          column_rdata |= macro_rdata[row] & {MACRO_WIDTH{read_row_r[row]}};
+        end
+      end
+
+      assign read_data[LSB+:SLICE_W] = column_rdata[SLICE_W-1:0];
+      if (column == 0) begin : g_valid
+        assign read_valid = |read_row_r;
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        case (INDEX)
           0: begin : g_shape
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           1: begin : g_shape
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           2: begin : g_shape
             fakeram7_64x256 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           3: begin : g_shape
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           4: begin : g_shape
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           5: begin : g_shape
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           6: begin : g_shape
             fakeram7_64x21 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           7: begin : g_shape
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           8: begin : g_shape
             fakeram7_64x28 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           9: begin : g_shape
             fakeram_256x128 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           10: begin : g_shape
             fakeram_256x64 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           11: begin : g_shape
             fakeram_32x46 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           12: begin : g_shape
             fakeram_512x8 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           13: begin : g_shape
             fakeram_64x20 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
           14: begin : g_shape
             fakeram_64x22 u_macro (
                 .clk    (i_clk),
-                .ce_in  (select),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (macro_wdata),
-                .rd_out (macro_rdata[index])
+                .ce_in  (pin_ce[row]),
+                .we_in  (pin_we),
+                .addr_in(pin_addr),
+                .wd_in  (pin_wdata),
+                .rd_out (macro_rdata[row])
             );
           end
         endcase
       end
     end
-
-    // The macro output is undefined after a write or an idle cycle, so the last word read is
-    // held in flops, as the array model holds it.
-    always_ff @(posedge i_clk) begin
-      read_r <= i_en && !i_we;
-      hold_r <= o_rdata;
-    end
-
-    assign o_rdata = read_r ? read_data : hold_r;
 `endif
   end else begin : g_array
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic              request_en;
+    logic              request_we;
+    logic [ADDR_W-1:0] request_addr;
+    logic [ WIDTH-1:0] request_wdata;
+    logic              read_r;
+    logic [ WIDTH-1:0] mem           [DEPTH];
+
+    // Register the request when asked to
+    if (REGISTERED_INPUTS) begin : g_request
+      always_ff @(posedge i_clk) begin
+        request_en    <= i_en;
+        request_we    <= i_we;
+        request_addr  <= i_addr;
+        request_wdata <= i_wdata;
+      end
+    end else begin : g_request
+      assign request_en    = i_en;
+      assign request_we    = i_we;
+      assign request_addr  = i_addr;
+      assign request_wdata = i_wdata;
+    end
 
     // Read or write one word per cycle, read data one cycle later
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= i_wdata;
+      if (request_en) begin
+        if (request_we) begin
+          mem[request_addr] <= request_wdata;
         end else begin
-          o_rdata <= mem[i_addr];
+          read_data <= mem[request_addr];
         end
       end
+      read_r <= request_en && !request_we;
     end
+
+    assign read_valid = read_r;
   end
+
+`ifdef FORMAL
+  (* anyseq *) logic [WIDTH-1:0] noise;
+
+  // Let the solver choose the read data outside the one valid cycle
+  assign o_rdata = read_valid ? read_data : noise;
+`elsif SYNTHESIS
+  assign o_rdata = read_data;
+`else
+  logic [WIDTH-1:0] noise_r;
+
+  // Return random data outside the one valid cycle, so that no unit relies on a held word
+  always_ff @(posedge i_clk) begin
+    noise_r <= WIDTH'(ram_noise(WIDTH));
+  end
+
+  assign o_rdata = read_valid ? read_data : noise_r;
+`endif
 
 `ifndef SYNTHESIS
   // Check addresses only where the depth leaves unused codes
   if (DEPTH != (1 << ADDR_W)) begin : g_range_check
     a_addr_range :
-    assert property (@(posedge i_clk) i_en |-> ({1'b0, i_addr} < (ADDR_W + 1)'(DEPTH)))
+    assert property (@(posedge i_clk) !i_en || ({1'b0, i_addr} < (ADDR_W + 1)'(DEPTH)))
     else $error("apv_ram_sp address out of range");
   end
 `endif
