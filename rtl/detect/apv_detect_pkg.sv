@@ -31,7 +31,9 @@ package apv_detect_pkg;
   // last cells, so no more than three wait at once.
   localparam int unsigned STOP_DEPTH = 4;
   localparam int unsigned STOP_COUNT_W = 3;
-  localparam int unsigned STOP_DELAY = 2;
+
+  // Match the three cycles from a start of frame at ingest to the cells beat issued with it
+  localparam int unsigned STOP_DELAY = 3;
 
   // Run and re-prime counters of the censoring pass
   localparam int unsigned RUN_W = 4;
@@ -60,9 +62,8 @@ package apv_detect_pkg;
   } test_tag_t;
 
   typedef struct packed {
-    logic [COLSUM_W-1:0] colsum;
-    peak_t               data;
-    logic                local_max;
+    peak_t data;
+    logic  local_max;
   } test_lane_t;
 
   // Per-lane result of the threshold pipeline
@@ -70,6 +71,12 @@ package apv_detect_pkg;
     logic  peak;
     peak_t data;
   } det_lane_t;
+
+  // Add the three rows of one column, as ingest forms its column sums
+  function automatic logic [COLSUM_W-1:0] column_sum(
+      input logic [PIX_W-1:0] up, input logic [PIX_W-1:0] centre, input logic [PIX_W-1:0] down);
+    column_sum = COLSUM_W'(up) + COLSUM_W'(centre) + COLSUM_W'(down);
+  endfunction
 
   // Reference window size in cells
   function automatic logic [4:0] ref_cells(input logic ref16);

@@ -39,6 +39,7 @@ module apv_detect_thresh
   logic select_valid_r;
   test_tag_t select_tag_r;
   test_lane_t [LANES-1:0] select_lane_r;
+  logic [LANES-1:0][COLSUM_W-1:0] select_colsum_r;
   logic [LANES-1:0][SUM_W-1:0] lead_sum_r;
   logic [LANES-1:0][SUM_W-1:0] lead_dev_r;
   logic [LANES-1:0][SUM_W-1:0] lag_sum_r;
@@ -47,6 +48,7 @@ module apv_detect_thresh
   logic [LANES-1:0] lag_ok_r;
   test_tag_t select_tag_nxt;
   test_lane_t [LANES-1:0] select_lane_nxt;
+  logic [LANES-1:0][COLSUM_W-1:0] select_colsum_nxt;
   logic [LANES-1:0][SUM_W-1:0] lead_sum_nxt;
   logic [LANES-1:0][SUM_W-1:0] lead_dev_nxt;
   logic [LANES-1:0][SUM_W-1:0] lag_sum_nxt;
@@ -104,6 +106,7 @@ module apv_detect_thresh
   eof_info_t out_eof_info_r;
   eval_ctx_t spread_ctx;
   logic [LANES-1:0][LIMIT_W-1:0] limit;
+  logic [LANES-1:0][COLSUM_W-1:0] colsum;
 
   // Pick the line whose test beat has just arrived
   assign line      = i_fresh[1] ? i_line[1] : i_line[0];
@@ -177,7 +180,7 @@ module apv_detect_thresh
       select_lane_nxt[lane].local_max = (centre > near[0][0]) && (centre > near[0][1])
           && (centre > near[0][2]) && (centre > near[1][0]) && (centre >= near[1][2])
           && (centre >= near[2][0]) && (centre >= near[2][1]) && (centre >= near[2][2]);
-      select_lane_nxt[lane].colsum = test.cells.colsum[lane];
+      select_colsum_nxt[lane] = column_sum(near[0][1], centre, near[2][1]);
       select_lane_nxt[lane].data.x = x;
       select_lane_nxt[lane].data.y = test.cells.y;
       select_lane_nxt[lane].data.cross_pix[CROSS_CENTRE] = centre;
@@ -195,16 +198,17 @@ module apv_detect_thresh
 
   always_ff @(posedge i_clk) begin
     if (|i_fresh) begin
-      select_tag_r   <= select_tag_nxt;
-      select_ref16_r <= test_ctx.detect.ref16;
-      select_edge_r  <= test_ctx.detect.edge_factor;
-      select_lane_r  <= select_lane_nxt;
-      lead_sum_r     <= lead_sum_nxt;
-      lead_dev_r     <= lead_dev_nxt;
-      lag_sum_r      <= lag_sum_nxt;
-      lag_dev_r      <= lag_dev_nxt;
-      lead_ok_r      <= lead_ok_nxt;
-      lag_ok_r       <= lag_ok_nxt;
+      select_tag_r    <= select_tag_nxt;
+      select_ref16_r  <= test_ctx.detect.ref16;
+      select_edge_r   <= test_ctx.detect.edge_factor;
+      select_lane_r   <= select_lane_nxt;
+      select_colsum_r <= select_colsum_nxt;
+      lead_sum_r      <= lead_sum_nxt;
+      lead_dev_r      <= lead_dev_nxt;
+      lag_sum_r       <= lag_sum_nxt;
+      lag_dev_r       <= lag_dev_nxt;
+      lead_ok_r       <= lead_ok_nxt;
+      lag_ok_r        <= lag_ok_nxt;
     end
   end
 
@@ -240,12 +244,12 @@ module apv_detect_thresh
         lag_mad_r[lane] <= window_mean(lag_dev_r[lane], select_ref16_r);
         lead_edge_r[lane] <= fp_scale(16'(lead_mean[lane]), select_edge_r);
         lag_edge_r[lane] <= fp_scale(16'(lag_mean[lane]), select_edge_r);
-        lead_gap_r[lane] <= (select_lane_r[lane].colsum > lead_mean[lane])
-            ? select_lane_r[lane].colsum - lead_mean[lane]
-            : lead_mean[lane] - select_lane_r[lane].colsum;
-        lag_gap_r[lane] <= (select_lane_r[lane].colsum > lag_mean[lane])
-            ? select_lane_r[lane].colsum - lag_mean[lane]
-            : lag_mean[lane] - select_lane_r[lane].colsum;
+        lead_gap_r[lane] <= (select_colsum_r[lane] > lead_mean[lane])
+            ? select_colsum_r[lane] - lead_mean[lane]
+            : lead_mean[lane] - select_colsum_r[lane];
+        lag_gap_r[lane] <= (select_colsum_r[lane] > lag_mean[lane])
+            ? select_colsum_r[lane] - lag_mean[lane]
+            : lag_mean[lane] - select_colsum_r[lane];
         both_mean_r[lane] <= select_ref16_r ? COLSUM_W'(both_sum[lane] >> 5)
                                                      : COLSUM_W'(both_sum[lane] >> 4);
         both_mad_r[lane] <= select_ref16_r ? COLSUM_W'(both_dev[lane] >> 5)
@@ -323,9 +327,15 @@ module apv_detect_thresh
     end
   end
 
+  // Add the limit and take the column sums back from the cross, which holds all three rows
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       limit[lane] = LIMIT_W'(spread_background_r[lane]) + LIMIT_W'(spread_r[lane]);
+      colsum[lane] = column_sum(
+        spread_lane_r[lane].data.cross_pix[CROSS_UP],
+        spread_lane_r[lane].data.cross_pix[CROSS_CENTRE],
+        spread_lane_r[lane].data.cross_pix[CROSS_DOWN]
+      );
     end
   end
 
@@ -341,7 +351,7 @@ module apv_detect_thresh
       for (int lane = 0; lane < LANES; lane++) begin
         out_lane_r[lane].data <= spread_lane_r[lane].data;
         out_lane_r[lane].peak <= spread_lane_r[lane].local_max
-            && (LIMIT_W'(spread_lane_r[lane].colsum) > limit[lane])
+            && (LIMIT_W'(colsum[lane]) > limit[lane])
             && (spread_lane_r[lane].data.cross_pix[CROSS_CENTRE] >= spread_ctx.detect.min_amp);
       end
     end

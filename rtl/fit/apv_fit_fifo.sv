@@ -2,6 +2,7 @@
 
 module apv_fit_fifo
   import apv_pkg::*;
+  import apv_ram_pkg::*;
 #(
     parameter int unsigned DEPTH = PEAK_FIFO_DEPTH,
     parameter int unsigned PEAKS = PEAK_FIFO_PEAKS
@@ -24,6 +25,9 @@ module apv_fit_fifo
   localparam int unsigned EOF_W = $bits(eof_info_t);
   localparam logic [BANK_ADDR_W-1:0] BANK_LAST = BANK_ADDR_W'(BANK_DEPTH - 1);
   localparam logic [DROP_W-1:0] DROP_MAX = '1;
+  localparam int unsigned HEADS = 3;
+  // Count the head queue one bit wider than needed to keep its bound check meaningful
+  localparam int unsigned HEADS_W = $clog2(HEADS + 1) + 1;
 
   // Pointers are a bank select and a bank address, so entry 2a+b sits in bank b at address a
   logic                                           wr_bank_r;
@@ -31,9 +35,10 @@ module apv_fit_fifo
   logic                                           rd_bank_r;
   logic        [BANK_ADDR_W-1:0]                  rd_addr_r;
   logic        [     FILL_W-1:0]                  fill_r;
+  logic        [     FILL_W-1:0]                  stored_r;
   logic        [     DROP_W-1:0]                  frame_drops_r;
-  logic                                           head_valid_r;
-  logic                                           head_bank_r;
+  logic        [            1:0]                  flight_r;
+  logic        [            1:0]                  flight_bank_r;
 
   logic        [            1:0]                  is_peak;
   logic        [            1:0]                  push;
@@ -55,6 +60,10 @@ module apv_fit_fifo
   logic        [            1:0][    ENTRY_W-1:0] bank_wdata;
   logic        [            1:0]                  bank_re;
   logic        [            1:0][    ENTRY_W-1:0] bank_rdata;
+  logic        [    HEADS_W-1:0]                  heads_count;
+  logic                                           heads_full;
+  logic                                           heads_empty;
+  logic        [    ENTRY_W-1:0]                  heads_data;
 
   // Admit markers always and peaks below the threshold
   always_comb begin
@@ -113,16 +122,21 @@ module apv_fit_fifo
     end
   end
 
-  // Read ahead into the head whenever it is free. Both RAM ports are gated by reset because
-  // the pointers hold random values until the first reset edge.
-  assign read_en     = i_rst_n && (fill_r != '0) && (!head_valid_r || i_head_pop);
+  // Read ahead while the head queue has room for every read in flight, counting the entry
+  // popped now. Both RAM ports are gated by reset because the pointers hold random values
+  // until the first reset edge.
+  assign read_en = i_rst_n && (stored_r != '0) &&
+      ((HEADS_W + 1)'(heads_count) + (HEADS_W + 1)'(flight_r[0]) + (HEADS_W + 1)'(flight_r[1])
+      < (HEADS_W + 1)'(HEADS) + (HEADS_W + 1)'(i_head_pop));
   assign rd_addr_inc = (rd_addr_r == BANK_LAST) ? '0 : rd_addr_r + 1'b1;
-  assign bank_re     = read_en ? (rd_bank_r ? 2'b10 : 2'b01) : 2'b00;
+  assign bank_re = read_en ? (rd_bank_r ? 2'b10 : 2'b01) : 2'b00;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     apv_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(ENTRY_W)
+        .DEPTH            (BANK_DEPTH),
+        .WIDTH            (ENTRY_W),
+        .REGISTERED_INPUTS(1'b1),
+        .SHAPE            (RAM_SHAPE_REGFILE_128X64)
     ) u_ram (
         .i_clk  (i_clk),
         .i_re   (bank_re[bank]),
@@ -134,7 +148,24 @@ module apv_fit_fifo
     );
   end
 
-  // Advance pointers, fill level and head
+  // Take each read word into the head queue two cycles after its request
+  apv_fifo #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (HEADS),
+      .COUNT_W(HEADS_W)
+  ) u_heads (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (flight_r[1]),
+      .i_data (flight_bank_r[1] ? bank_rdata[1] : bank_rdata[0]),
+      .o_full (heads_full),
+      .i_pop  (i_head_pop),
+      .o_data (heads_data),
+      .o_empty(heads_empty),
+      .o_count(heads_count)
+  );
+
+  // Advance pointers, fill levels and reads in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_bank_r     <= 1'b0;
@@ -142,9 +173,9 @@ module apv_fit_fifo
       rd_bank_r     <= 1'b0;
       rd_addr_r     <= '0;
       fill_r        <= '0;
+      stored_r      <= '0;
       frame_drops_r <= '0;
-      head_valid_r  <= 1'b0;
-      head_bank_r   <= 1'b0;
+      flight_r      <= '0;
     end else begin
       if (second_valid) begin
         wr_addr_r <= wr_addr_inc;
@@ -155,24 +186,24 @@ module apv_fit_fifo
         end
       end
       if (read_en) begin
-        rd_bank_r   <= !rd_bank_r;
-        head_bank_r <= rd_bank_r;
+        rd_bank_r <= !rd_bank_r;
         if (rd_bank_r) begin
           rd_addr_r <= rd_addr_inc;
         end
       end
-      fill_r        <= fill_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(read_en);
+      fill_r        <= fill_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(i_head_pop);
+      stored_r      <= stored_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(read_en);
       frame_drops_r <= frame_drops_nxt;
-      if (read_en) begin
-        head_valid_r <= 1'b1;
-      end else if (i_head_pop) begin
-        head_valid_r <= 1'b0;
-      end
+      flight_r      <= {flight_r[0], read_en};
     end
   end
 
-  assign o_head_valid = head_valid_r;
-  assign o_head       = head_bank_r ? bank_rdata[1] : bank_rdata[0];
+  always_ff @(posedge i_clk) begin
+    flight_bank_r <= {flight_bank_r[0], rd_bank_r};
+  end
+
+  assign o_head_valid = !heads_empty;
+  assign o_head       = fifo_entry_t'(heads_data);
   assign o_peaks      = 2'(is_peak[0]) + 2'(is_peak[1]);
   assign o_drops      = 2'(drop[0]) + 2'(drop[1]);
 
@@ -192,15 +223,23 @@ module apv_fit_fifo
   else $error("apv_fit_fifo marker on lane 1 found the FIFO full");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> head_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_pop |-> o_head_valid)
   else $error("apv_fit_fifo pop without a head entry");
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   head_valid_r && !i_head_pop |=> head_valid_r && $stable(
+                   o_head_valid && !i_head_pop |=> o_head_valid && $stable(
       o_head
   ))
   else $error("apv_fit_fifo head changed before it was popped");
+
+  a_heads_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[1] |-> !heads_full)
+  else $error("apv_fit_fifo read word found the head queue full");
+
+  a_stored_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stored_r <= fill_r)
+  else $error("apv_fit_fifo more entries stored than admitted");
 `endif
 
 endmodule

@@ -3,6 +3,7 @@
 module apv_ingest
   import apv_pkg::*;
   import apv_ingest_pkg::*;
+  import apv_ram_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH  = 1280,
     parameter int unsigned MAX_HEIGHT = 1024
@@ -95,6 +96,14 @@ module apv_ingest
   logic                                         issue_frame_bit;
   logic                                         issue_final;
   logic          [      WORD_W-1:0]             issue_down;
+  logic                                         fetch_valid_r;
+  logic          [         Y_W-1:0]             fetch_y_r;
+  logic          [      BEAT_W-1:0]             fetch_col_r;
+  logic                                         fetch_row_last_r;
+  logic                                         fetch_final_r;
+  logic                                         fetch_frame_bit_r;
+  logic          [       PIX_W-1:0]             fetch_black_r;
+  logic          [      WORD_W-1:0]             fetch_down_r;
   logic                                         eval_valid_r;
   logic          [         Y_W-1:0]             eval_y_r;
   logic          [      BEAT_W-1:0]             eval_col_r;
@@ -106,6 +115,9 @@ module apv_ingest
 
   // Line buffers
   logic          [             1:0]             buffer_we;
+  logic          [             1:0]             write_en_r;
+  logic          [      ADDR_W-1:0]             write_col_r;
+  logic          [      WORD_W-1:0]             write_data_r;
   logic          [             1:0][WORD_W-1:0] buffer_rdata;
   logic                                         cells_valid_r;
   cells_t                                       cells_r;
@@ -336,23 +348,35 @@ module apv_ingest
     end
   end
 
+  // Carry the request for the two cycles of the line buffer read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      eval_valid_r <= 1'b0;
+      fetch_valid_r <= 1'b0;
+      eval_valid_r  <= 1'b0;
     end else begin
-      eval_valid_r <= issue;
+      fetch_valid_r <= issue;
+      eval_valid_r  <= fetch_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      eval_y_r         <= issue_y;
-      eval_col_r       <= issue_col;
-      eval_row_last_r  <= issue_col == issue_last;
-      eval_final_r     <= issue_final;
-      eval_frame_bit_r <= issue_frame_bit;
-      eval_black_r     <= issue_black;
-      eval_down_r      <= issue_down;
+      fetch_y_r         <= issue_y;
+      fetch_col_r       <= issue_col;
+      fetch_row_last_r  <= issue_col == issue_last;
+      fetch_final_r     <= issue_final;
+      fetch_frame_bit_r <= issue_frame_bit;
+      fetch_black_r     <= issue_black;
+      fetch_down_r      <= issue_down;
+    end
+    if (fetch_valid_r) begin
+      eval_y_r         <= fetch_y_r;
+      eval_col_r       <= fetch_col_r;
+      eval_row_last_r  <= fetch_row_last_r;
+      eval_final_r     <= fetch_final_r;
+      eval_frame_bit_r <= fetch_frame_bit_r;
+      eval_black_r     <= fetch_black_r;
+      eval_down_r      <= fetch_down_r;
     end
   end
 
@@ -360,18 +384,38 @@ module apv_ingest
   assign buffer_we[0] = beat_good && !beat_line[0];
   assign buffer_we[1] = beat_good && beat_line[0];
 
+  // Write each beat one cycle late. The read of the line two rows up hits the word being
+  // replaced in the same cycle, and the register file leaves such a read undefined. The write
+  // port is gated by reset because the enables hold random values until the first reset edge.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_en_r <= '0;
+    end else begin
+      write_en_r <= buffer_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_good) begin
+      write_col_r  <= ADDR_W'(beat_col);
+      write_data_r <= i_pix_tdata;
+    end
+  end
+
   for (genvar index = 0; index < 2; index++) begin : g_buffer
     apv_ram_1r1w #(
-        .DEPTH(LINE_WORDS),
-        .WIDTH(WORD_W)
+        .DEPTH            (LINE_WORDS),
+        .WIDTH            (WORD_W),
+        .REGISTERED_INPUTS(1'b1),
+        .SHAPE            (RAM_SHAPE_REGFILE_128X64)
     ) u_buffer (
         .i_clk  (i_clk),
         .i_re   (issue && i_rst_n),
         .i_raddr(ADDR_W'(issue_col)),
         .o_rdata(buffer_rdata[index]),
-        .i_we   (buffer_we[index]),
-        .i_waddr(ADDR_W'(beat_col)),
-        .i_wdata(i_pix_tdata)
+        .i_we   (write_en_r[index] && i_rst_n),
+        .i_waddr(write_col_r),
+        .i_wdata(write_data_r)
     );
   end
 

@@ -4,6 +4,7 @@ DETECT_UNIT_DIR := dv/unit/detect
 DETECT_UNIT_BUILD := $(BUILD)/unit/detect
 DETECT_UNIT_RTL := \
 	rtl/common/apv_pkg.sv \
+	rtl/common/apv_ram_pkg.sv \
 	rtl/ingest/apv_ingest_pkg.sv \
 	rtl/detect/apv_detect_pkg.sv \
 	rtl/common/apv_fifo.sv \

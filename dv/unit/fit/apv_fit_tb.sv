@@ -217,7 +217,7 @@ module apv_fit_tb
         end
       end
       model_drops = drops;
-      model_fill  = model_fill + admitted - 32'(u_dut.u_fifo.read_en);
+      model_fill  = model_fill + admitted - 32'(u_dut.u_fifo.i_head_pop);
     end
   end
 
