@@ -2,11 +2,13 @@
 
 module apv_pstore
   import apv_pkg::*;
+  import apv_pstore_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH = 1280,
     parameter int unsigned MAX_HEIGHT = 1024,
     parameter int unsigned MAX_PARTICLES = 8192,
-    parameter int unsigned PORTS = 3
+    parameter int unsigned PORTS = 3,
+    parameter int unsigned SIDE_PORT = PORTS - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,65 +38,98 @@ module apv_pstore
 
   localparam int unsigned MAX_BINS_X = MAX_WIDTH / 16;
   localparam int unsigned MAX_BINS_Y = MAX_HEIGHT / 16;
-  localparam int unsigned HEAD_DEPTH = MAX_BINS_X * MAX_BINS_Y;
-  localparam int unsigned HEAD_ADDR_W = (HEAD_DEPTH > 1) ? $clog2(HEAD_DEPTH) : 1;
   localparam int unsigned REC_ADDR_W = (MAX_PARTICLES > 1) ? $clog2(MAX_PARTICLES) : 1;
   localparam int unsigned ACROSS_W = BINX_W + 1;
   localparam int unsigned DOWN_W = BINY_W + 1;
-  localparam int unsigned REC_W = $bits(prec_t);
   localparam int unsigned HEAD_W = $bits(head_t);
 
-  // RAM numbering, three arrays per slot
-  localparam int unsigned ARRAYS = 3;
-  localparam int unsigned ARRAY_HEAD = 0;
-  localparam int unsigned ARRAY_REC = 1;
-  localparam int unsigned ARRAY_LINK = 2;
-  localparam int unsigned RAMS = SLOTS * ARRAYS;
+  // Record words in four banks by the low index bits, so that reads of one slot can meet
+  // without waiting
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_DEPTH = MAX_PARTICLES / BANKS;
+  localparam int unsigned BANK_ADDR_W = REC_ADDR_W - BANK_W;
+
+  // Side bits of 32 records to a word, read by one port only
+  localparam int unsigned SIDE_W = REC_SIDE_W;
+  localparam int unsigned SIDE_WORD_W = 128;
+  localparam int unsigned SIDE_PER_WORD = SIDE_WORD_W / SIDE_W;
+  localparam int unsigned SIDE_LANE_W = $clog2(SIDE_PER_WORD);
+  localparam int unsigned SIDE_DEPTH = (MAX_PARTICLES + SIDE_PER_WORD - 1) / SIDE_PER_WORD;
+  localparam int unsigned SIDE_ADDR_W = (SIDE_DEPTH > 1) ? $clog2(SIDE_DEPTH) : 1;
+
+  // Bin heads: four to a word, and every bin row starts a word, so no word spans two rows
+  localparam int unsigned HEAD_WORD_W = 64;
+  localparam int unsigned HEADS_PER_WORD = 4;
+  localparam int unsigned HEAD_LANE_W = $clog2(HEADS_PER_WORD);
+  localparam int unsigned HEAD_ROW_WORDS = (MAX_BINS_X + HEADS_PER_WORD - 1) / HEADS_PER_WORD;
+  localparam int unsigned HEAD_DEPTH = HEAD_ROW_WORDS * MAX_BINS_Y;
+  localparam int unsigned HEAD_ADDR_W = (HEAD_DEPTH > 1) ? $clog2(HEAD_DEPTH) : 1;
+
+  typedef struct packed {
+    logic                   blank;
+    ps_op_e                 op;
+    logic [SLOT_W-1:0]      slot;
+    logic [BANK_W-1:0]      bank;
+    logic [HEAD_LANE_W-1:0] head_lane;
+    logic [SIDE_LANE_W-1:0] side_lane;
+  } stage_t;
 
   // Fill path
-  slot_desc_t [      SLOTS-1:0]                  desc;
-  logic       [      SLOTS-1:0][   ACROSS_W-1:0] bins_across;
-  logic       [      SLOTS-1:0][     DOWN_W-1:0] bins_down;
-  logic       [      SLOTS-1:0]                  slot_filling;
-  logic       [     SLOT_W-1:0]                  fill_slot;
-  logic                                          fill_rec_we;
-  logic       [ REC_ADDR_W-1:0]                  fill_rec_addr;
-  prec_t                                         fill_rec_wdata;
-  logic                                          fill_head_we;
-  logic       [HEAD_ADDR_W-1:0]                  fill_head_addr;
-  head_t                                         fill_head_wdata;
+  slot_desc_t [      SLOTS-1:0]                             desc;
+  logic       [      SLOTS-1:0][   ACROSS_W-1:0]            bins_across;
+  logic       [      SLOTS-1:0][     DOWN_W-1:0]            bins_down;
+  logic       [      SLOTS-1:0]                             slot_filling;
+  logic       [     SLOT_W-1:0]                             fill_slot;
+  logic                                                     fill_rec_we;
+  logic       [ REC_ADDR_W-1:0]                             fill_rec_addr;
+  rec_main_t                                                fill_rec_wdata;
+  logic                                                     fill_side_we;
+  logic       [SIDE_ADDR_W-1:0]                             fill_side_addr;
+  logic       [SIDE_WORD_W-1:0]                             fill_side_wdata;
+  logic                                                     fill_head_we;
+  logic       [HEAD_ADDR_W-1:0]                             fill_head_addr;
+  logic       [HEAD_WORD_W-1:0]                             fill_head_wdata;
 
-  // Port decode and arbitration
-  logic       [      PORTS-1:0][     SLOT_W-1:0] port_slot;
-  logic       [      PORTS-1:0][            1:0] port_array;
-  logic       [      PORTS-1:0]                  port_outside;
-  logic       [      PORTS-1:0]                  port_needs_ram;
-  logic       [      PORTS-1:0]                  port_granted;
-  logic       [      PORTS-1:0]                  port_accept;
-  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0] port_head_addr;
-  logic       [      PORTS-1:0][ REC_ADDR_W-1:0] port_rec_addr;
-  logic       [       RAMS-1:0][      PORTS-1:0] ram_request;
-  logic       [       RAMS-1:0][      PORTS-1:0] ram_grant;
+  // Arbitration at the ports, one head array and four record banks per slot
+  logic       [      PORTS-1:0][     SLOT_W-1:0]            port_slot;
+  logic       [      PORTS-1:0][     BANK_W-1:0]            port_bank;
+  logic       [      PORTS-1:0]                             port_outside;
+  logic       [      SLOTS-1:0][      PORTS-1:0]            head_request;
+  logic       [      SLOTS-1:0][      PORTS-1:0]            head_grant;
+  logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_request;
+  logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_grant;
+  logic       [      PORTS-1:0]                             port_granted;
+  logic       [      PORTS-1:0]                             port_accept;
 
-  // Read data and response pipeline
-  head_t      [      SLOTS-1:0]                  head_rdata;
-  prec_t      [      SLOTS-1:0]                  rec_rdata;
-  logic       [      SLOTS-1:0]                  link_rdata;
-  logic       [      PORTS-1:0]                  rsp1_valid_r;
-  ps_op_e     [      PORTS-1:0]                  rsp1_op_r;
-  logic       [      PORTS-1:0][     SLOT_W-1:0] rsp1_slot_r;
-  logic       [      PORTS-1:0]                  rsp1_outside_r;
-  ps_rsp_t    [      PORTS-1:0]                  rsp_nxt;
-  logic       [      PORTS-1:0]                  rsp_valid_r;
-  ps_rsp_t    [      PORTS-1:0]                  rsp_r;
+  // Accepted requests, one cycle after acceptance
+  logic       [      PORTS-1:0]                             port_valid_r;
+  stage_t     [      PORTS-1:0]                             port_r;
+  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0]            port_head_addr_r;
+  logic       [      PORTS-1:0][BANK_ADDR_W-1:0]            port_word_r;
+  logic       [      PORTS-1:0][SIDE_ADDR_W-1:0]            port_side_addr_r;
+  logic       [      SLOTS-1:0][      PORTS-1:0]            head_select;
+  logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_select;
 
-  // Bin row times the bins across the largest frame, as shifted copies of the row
-  function automatic logic [HEAD_ADDR_W-1:0] bin_address(input logic [BINY_W-1:0] by,
-                                                         input logic [BINX_W-1:0] bx);
+  // Response pipeline, the RAM read data is valid in the third stage only
+  logic       [      PORTS-1:0]                             stage2_valid_r;
+  stage_t     [      PORTS-1:0]                             stage2_r;
+  logic       [      PORTS-1:0]                             stage3_valid_r;
+  stage_t     [      PORTS-1:0]                             stage3_r;
+  logic       [      SLOTS-1:0][HEAD_WORD_W-1:0]            head_rdata;
+  rec_main_t  [      SLOTS-1:0][      BANKS-1:0]            rec_rdata;
+  logic       [      SLOTS-1:0][SIDE_WORD_W-1:0]            side_rdata;
+  ps_rsp_t    [      PORTS-1:0]                             rsp_nxt;
+  logic       [      PORTS-1:0]                             rsp_valid_r;
+  ps_rsp_t    [      PORTS-1:0]                             rsp_r;
+
+  // Bin row times the head words of a row, as shifted copies of the row
+  function automatic logic [HEAD_ADDR_W-1:0] head_address(input logic [BINY_W-1:0] by,
+                                                          input logic [BINX_W-1:0] bx);
     logic [HEAD_ADDR_W-1:0] sum;
-    sum = HEAD_ADDR_W'(bx);
-    for (int bit_index = 0; bit_index < BINX_W + 1; bit_index++) begin
-      if (((MAX_BINS_X >> bit_index) & 1) != 0) begin
+    sum = HEAD_ADDR_W'(bx >> HEAD_LANE_W);
+    for (int bit_index = 0; bit_index < BINX_W; bit_index++) begin
+      if (((HEAD_ROW_WORDS >> bit_index) & 1) != 0) begin
         sum = sum + (HEAD_ADDR_W'(by) << bit_index);
       end
     end
@@ -102,9 +137,13 @@ module apv_pstore
   endfunction
 
   apv_pstore_fill #(
-      .MAX_WIDTH    (MAX_WIDTH),
-      .MAX_HEIGHT   (MAX_HEIGHT),
-      .MAX_PARTICLES(MAX_PARTICLES)
+      .MAX_WIDTH     (MAX_WIDTH),
+      .MAX_HEIGHT    (MAX_HEIGHT),
+      .MAX_PARTICLES (MAX_PARTICLES),
+      .SIDE_PER_WORD (SIDE_PER_WORD),
+      .SIDE_WORD_W   (SIDE_WORD_W),
+      .HEADS_PER_WORD(HEADS_PER_WORD),
+      .HEAD_WORD_W   (HEAD_WORD_W)
   ) u_fill (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -123,6 +162,9 @@ module apv_pstore
       .o_rec_we     (fill_rec_we),
       .o_rec_addr   (fill_rec_addr),
       .o_rec_wdata  (fill_rec_wdata),
+      .o_side_we    (fill_side_we),
+      .o_side_addr  (fill_side_addr),
+      .o_side_wdata (fill_side_wdata),
       .o_head_we    (fill_head_we),
       .o_head_addr  (fill_head_addr),
       .o_head_wdata (fill_head_wdata)
@@ -136,120 +178,167 @@ module apv_pstore
     end
   end
 
-  // Decode the requests
+  // Request the head array or one record bank. Blank reads take their grant too, which keeps
+  // geometry checks off the ready path.
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_slot[port] = i_req[port].slot;
+      port_bank[port] = i_req[port].addr[BANK_W-1:0];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        logic here;
+        here = i_req_valid[port] && (port_slot[port] == SLOT_W'(slot));
+        head_request[slot][port] = here && (i_req[port].op == PS_HEAD);
+        for (int bank = 0; bank < BANKS; bank++) begin
+          bank_request[slot][bank][port] = here && (i_req[port].op == PS_REC)
+              && (port_bank[port] == BANK_W'(bank));
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_arb
+    apv_pstore_arb #(
+        .N(PORTS)
+    ) u_head_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_request(head_request[slot]),
+        .o_grant  (head_grant[slot])
+    );
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      apv_pstore_arb #(
+          .N(PORTS)
+      ) u_bank_arb (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_request(bank_request[slot][bank]),
+          .o_grant  (bank_grant[slot][bank])
+      );
+    end
+  end
+
+  // Accept each granted request
+  always_comb begin
+    port_granted = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      port_granted = port_granted | head_grant[slot];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        port_granted = port_granted | bank_grant[slot][bank];
+      end
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      o_req_ready[port] = i_rst_n && (!i_req_valid[port] || port_granted[port]);
+      port_accept[port] = i_req_valid[port] && o_req_ready[port];
+    end
+  end
+
+  // Find head reads outside the slot's geometry
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       logic [BINX_W-1:0] bx;
       logic [BINY_W-1:0] by;
       bx = i_req[port].addr[BINX_W-1:0];
       by = i_req[port].addr[BINX_W+:BINY_W];
-      port_slot[port] = i_req[port].slot;
-      case (i_req[port].op)
-        PS_HEAD: port_array[port] = 2'(ARRAY_HEAD);
-        PS_REC:  port_array[port] = 2'(ARRAY_REC);
-        default: port_array[port] = 2'(ARRAY_LINK);
-      endcase
-
-      // Bins outside the slot's geometry never reach the RAM
       port_outside[port] = (i_req[port].op == PS_HEAD)
           && (({1'b0, bx} >= bins_across[port_slot[port]])
               || ({1'b0, by} >= bins_down[port_slot[port]]));
-
-      // The filling slot belongs to the fill path, so its requests are answered without a read
-      port_needs_ram[port] = i_req_valid[port] && !slot_filling[port_slot[port]]
-          && !port_outside[port];
-
-      port_head_addr[port] = bin_address(by, bx);
-      port_rec_addr[port] = i_req[port].addr[REC_ADDR_W-1:0];
     end
   end
 
-  // Gather requests per RAM
-  always_comb begin
-    ram_request = '0;
+  // Register the accepted requests
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_valid_r <= '0;
+    end else begin
+      port_valid_r <= port_accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORTS; port++) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        for (int array = 0; array < ARRAYS; array++) begin
-          if (port_needs_ram[port] && (port_slot[port] == SLOT_W'(slot))
-              && (port_array[port] == 2'(array))) begin
-            ram_request[slot*ARRAYS+array][port] = 1'b1;
-          end
+      port_r[port].blank <= port_outside[port] || slot_filling[port_slot[port]];
+      port_r[port].op <= i_req[port].op;
+      port_r[port].slot <= port_slot[port];
+      port_r[port].bank <= port_bank[port];
+      port_r[port].head_lane <= i_req[port].addr[HEAD_LANE_W-1:0];
+      port_r[port].side_lane <= i_req[port].addr[SIDE_LANE_W-1:0];
+      port_head_addr_r[port] <= head_address(
+          i_req[port].addr[BINX_W+:BINY_W], i_req[port].addr[BINX_W-1:0]
+      );
+      port_word_r[port] <= i_req[port].addr[BANK_W+:BANK_ADDR_W];
+      port_side_addr_r[port] <= SIDE_ADDR_W'(i_req[port].addr[REC_ADDR_W-1:0] >> SIDE_LANE_W);
+    end
+  end
+
+  // Route each registered read to its RAM. A slot that started filling meanwhile belongs to the
+  // fill path, and the read is answered blank.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        logic here;
+        here = port_valid_r[port] && !port_r[port].blank && !slot_filling[slot]
+            && (port_r[port].slot == SLOT_W'(slot));
+        head_select[slot][port] = here && (port_r[port].op == PS_HEAD);
+        for (int bank = 0; bank < BANKS; bank++) begin
+          bank_select[slot][bank][port] = here && (port_r[port].op == PS_REC)
+              && (port_r[port].bank == BANK_W'(bank));
         end
       end
-    end
-  end
-
-  for (genvar ram = 0; ram < RAMS; ram++) begin : g_arb
-    apv_pstore_arb #(
-        .N(PORTS)
-    ) u_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_request(ram_request[ram]),
-        .o_grant  (ram_grant[ram])
-    );
-  end
-
-  // Accept granted requests and those that need no RAM
-  always_comb begin
-    port_granted = '0;
-    for (int ram = 0; ram < RAMS; ram++) begin
-      port_granted = port_granted | ram_grant[ram];
-    end
-    for (int port = 0; port < PORTS; port++) begin
-      o_req_ready[port] = i_rst_n && (!port_needs_ram[port] || port_granted[port]);
-      port_accept[port] = i_req_valid[port] && o_req_ready[port];
     end
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic                   fill_here;
     logic                   head_en;
     logic                   head_we;
     logic [HEAD_ADDR_W-1:0] head_addr;
-    logic                   rec_en;
-    logic                   rec_we;
-    logic [ REC_ADDR_W-1:0] rec_addr;
-    logic                   link_en;
-    logic                   link_we;
-    logic [ REC_ADDR_W-1:0] link_addr;
-    logic                   link_wdata;
-    logic                   fill_here;
+    logic                   side_en;
+    logic                   side_we;
+    logic [SIDE_ADDR_W-1:0] side_addr;
 
-    assign fill_here = (fill_slot == SLOT_W'(slot)) && slot_filling[slot];
+    assign fill_here = slot_filling[slot] && (fill_slot == SLOT_W'(slot));
 
-    // Select the fill path or the granted port
+    // Select the fill path or the one head read of this slot
     always_comb begin
-      head_en    = fill_head_we && fill_here;
-      head_we    = head_en;
-      head_addr  = fill_head_addr;
-      rec_en     = fill_rec_we && fill_here;
-      rec_we     = rec_en;
-      rec_addr   = fill_rec_addr;
-      link_en    = rec_en;
-      link_we    = rec_en;
-      link_addr  = fill_rec_addr;
-      link_wdata = 1'b0;
+      head_addr = '0;
       for (int port = 0; port < PORTS; port++) begin
-        if (ram_grant[slot*ARRAYS+ARRAY_HEAD][port]) begin
-          head_en   = 1'b1;
-          head_addr = port_head_addr[port];
-        end
-        if (ram_grant[slot*ARRAYS+ARRAY_REC][port]) begin
-          rec_en   = 1'b1;
-          rec_addr = port_rec_addr[port];
-        end
-        if (ram_grant[slot*ARRAYS+ARRAY_LINK][port]) begin
-          link_en    = 1'b1;
-          link_we    = (i_req[port].op == PS_SET);
-          link_addr  = port_rec_addr[port];
-          link_wdata = 1'b1;
-        end
+        head_addr = head_addr | (head_select[slot][port] ? port_head_addr_r[port] : '0);
       end
+      head_en = |head_select[slot];
+      head_we = 1'b0;
+      if (fill_here) begin
+        head_en   = fill_head_we;
+        head_we   = fill_head_we;
+        head_addr = fill_head_addr;
+      end
+
+      // Keep the RAMs idle in reset, when the fill state is not yet known
+      head_en = head_en && i_rst_n;
+    end
+
+    // Only the side port reads the side bits, so it needs no arbiter
+    always_comb begin
+      side_en = 1'b0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        side_en = side_en || bank_select[slot][bank][SIDE_PORT];
+      end
+      side_we   = 1'b0;
+      side_addr = port_side_addr_r[SIDE_PORT];
+      if (fill_here) begin
+        side_en   = fill_side_we;
+        side_we   = fill_side_we;
+        side_addr = fill_side_addr;
+      end
+      side_en = side_en && i_rst_n;
     end
 
     apv_ram_sp #(
-        .DEPTH(HEAD_DEPTH),
-        .WIDTH(HEAD_W)
+        .DEPTH            (HEAD_DEPTH),
+        .WIDTH            (HEAD_WORD_W),
+        .REGISTERED_INPUTS(1'b1)
     ) u_head_ram (
         .i_clk  (i_clk),
         .i_en   (head_en),
@@ -260,72 +349,125 @@ module apv_pstore
     );
 
     apv_ram_sp #(
-        .DEPTH(MAX_PARTICLES),
-        .WIDTH(REC_W)
-    ) u_rec_ram (
+        .DEPTH            (SIDE_DEPTH),
+        .WIDTH            (SIDE_WORD_W),
+        .REGISTERED_INPUTS(1'b1)
+    ) u_side_ram (
         .i_clk  (i_clk),
-        .i_en   (rec_en),
-        .i_we   (rec_we),
-        .i_addr (rec_addr),
-        .i_wdata(fill_rec_wdata),
-        .o_rdata(rec_rdata[slot])
+        .i_en   (side_en),
+        .i_we   (side_we),
+        .i_addr (side_addr),
+        .i_wdata(fill_side_wdata),
+        .o_rdata(side_rdata[slot])
     );
 
-    apv_ram_sp #(
-        .DEPTH(MAX_PARTICLES),
-        .WIDTH(1)
-    ) u_link_ram (
-        .i_clk  (i_clk),
-        .i_en   (link_en),
-        .i_we   (link_we),
-        .i_addr (link_addr),
-        .i_wdata(link_wdata),
-        .o_rdata(link_rdata[slot])
-    );
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic                   rec_en;
+      logic                   rec_we;
+      logic [BANK_ADDR_W-1:0] rec_addr;
+
+      // Select the fill path or the one read of this bank
+      always_comb begin
+        rec_addr = '0;
+        for (int port = 0; port < PORTS; port++) begin
+          rec_addr = rec_addr | (bank_select[slot][bank][port] ? port_word_r[port] : '0);
+        end
+        rec_en = |bank_select[slot][bank];
+        rec_we = 1'b0;
+        if (fill_here) begin
+          rec_en   = fill_rec_we && (fill_rec_addr[BANK_W-1:0] == BANK_W'(bank));
+          rec_we   = rec_en;
+          rec_addr = fill_rec_addr[BANK_W+:BANK_ADDR_W];
+        end
+        rec_en = rec_en && i_rst_n;
+      end
+
+      apv_ram_sp #(
+          .DEPTH            (BANK_DEPTH),
+          .WIDTH            (REC_MAIN_W),
+          .REGISTERED_INPUTS(1'b1)
+      ) u_rec_ram (
+          .i_clk  (i_clk),
+          .i_en   (rec_en),
+          .i_we   (rec_we),
+          .i_addr (rec_addr),
+          .i_wdata(fill_rec_wdata),
+          .o_rdata(rec_rdata[slot][bank])
+      );
 
 `ifndef SYNTHESIS
-    a_fill_owns_slot :
+      a_one_bank_read :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank_select[slot][bank]))
+      else $error("apv_pstore two reads of one record bank in a cycle");
+`endif
+    end
+
+`ifndef SYNTHESIS
+    a_one_head_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_select[slot]))
+    else $error("apv_pstore two head reads of one slot in a cycle");
+
+    a_fill_in_filling_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        slot_filling[slot] |-> (ram_grant[slot*ARRAYS+:ARRAYS] == '0))
-    else $error("apv_pstore port granted a RAM of the filling slot");
+        (fill_head_we || fill_rec_we || fill_side_we) && fill_slot == SLOT_W'(slot)
+        |-> slot_filling[slot])
+    else $error("apv_pstore fill write outside the filling slot");
 `endif
   end
 
-  // Register the request for the response
+  // Carry each read to the cycle its data leaves the RAM
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp1_valid_r <= '0;
-      rsp_valid_r  <= '0;
+      stage2_valid_r <= '0;
+      stage3_valid_r <= '0;
+      rsp_valid_r    <= '0;
     end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        rsp1_valid_r[port] <= port_accept[port] && (i_req[port].op != PS_SET);
-      end
-      rsp_valid_r <= rsp1_valid_r;
+      stage2_valid_r <= port_valid_r;
+      stage3_valid_r <= stage2_valid_r;
+      rsp_valid_r    <= stage3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORTS; port++) begin
-      rsp1_op_r[port]      <= i_req[port].op;
-      rsp1_slot_r[port]    <= i_req[port].slot;
-      rsp1_outside_r[port] <= port_outside[port];
+      stage2_r[port]       <= port_r[port];
+      stage2_r[port].blank <= port_r[port].blank || slot_filling[port_r[port].slot];
+      stage3_r[port]       <= stage2_r[port];
     end
   end
 
-  // Pick the read data of the addressed slot
+  // Pick the read data of the addressed RAM and extract the packed fields
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      rsp_nxt[port] = '0;
-      case (rsp1_op_r[port])
-        PS_HEAD: begin
-          if (!rsp1_outside_r[port]) begin
-            rsp_nxt[port].head = head_rdata[rsp1_slot_r[port]];
-          end
+      logic      [HEAD_WORD_W-1:0] head_word;
+      logic      [SIDE_WORD_W-1:0] side_word;
+      head_t                       head;
+      rec_side_t                   side;
+      head_word = head_rdata[stage3_r[port].slot];
+      side_word = side_rdata[stage3_r[port].slot];
+
+      // Select the lanes with constant offsets, so that no product is built
+      head = '0;
+      for (int lane = 0; lane < HEADS_PER_WORD; lane++) begin
+        if (stage3_r[port].head_lane == HEAD_LANE_W'(lane)) begin
+          head = head_t'(head_word[lane*HEAD_W+:HEAD_W]);
         end
-        PS_REC:    rsp_nxt[port].rec = rec_rdata[rsp1_slot_r[port]];
-        PS_LINKED: rsp_nxt[port].linked = link_rdata[rsp1_slot_r[port]];
-        default:   rsp_nxt[port] = '0;
-      endcase
+      end
+      side = '0;
+      for (int lane = 0; lane < SIDE_PER_WORD; lane++) begin
+        if (port == SIDE_PORT && stage3_r[port].side_lane == SIDE_LANE_W'(lane)) begin
+          side = rec_side_t'(side_word[lane*SIDE_W+:SIDE_W]);
+        end
+      end
+
+      rsp_nxt[port] = '0;
+      if (!stage3_r[port].blank) begin
+        if (stage3_r[port].op == PS_HEAD) begin
+          rsp_nxt[port].head = head;
+        end else begin
+          rsp_nxt[port].rec = rec_join(rec_rdata[stage3_r[port].slot][stage3_r[port].bank], side);
+        end
+      end
     end
   end
 
@@ -337,56 +479,33 @@ module apv_pstore
   assign o_rsp = rsp_r;
 
 `ifndef SYNTHESIS
-  logic    [PORTS-1:0] set_last_r;
-  ps_req_t [PORTS-1:0] set_req_r;
-  logic    [PORTS-1:0] set_seen;
-
-  // Remember the sets of the last cycle that reached a RAM
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_last_r <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        set_last_r[port] <= port_accept[port] && port_needs_ram[port] && (i_req[port].op == PS_SET);
-      end
-    end
+  // Elaboration checks of the packing and the pipeline depth, which is the port register, the
+  // two wrapper stages and the response register
+  if (SIDE_W * SIDE_PER_WORD != SIDE_WORD_W || HEAD_W * HEADS_PER_WORD > HEAD_WORD_W
+      || REC_ADDR_W < SIDE_LANE_W || MAX_PARTICLES % BANKS != 0
+      || MAX_PARTICLES > (1 << PART_W) || SIDE_PORT >= PORTS) begin : g_packing_error
+    $error("apv_pstore packing parameters do not fit");
   end
 
-  always_ff @(posedge i_clk) begin
-    set_req_r <= i_req;
-  end
-
-  // Find a linked read of the address that a set wrote in the cycle before
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      set_seen[port] = 1'b0;
-      for (int other = 0; other < PORTS; other++) begin
-        if (set_last_r[other] && (set_req_r[other].slot == i_req[port].slot)
-            && (set_req_r[other].addr[REC_ADDR_W-1:0] == port_rec_addr[port])) begin
-          set_seen[port] = 1'b1;
-        end
-      end
-      set_seen[port] = set_seen[port] && port_accept[port] && port_needs_ram[port]
-          && (i_req[port].op == PS_LINKED);
-    end
+  if (PS_READ_LATENCY != 4) begin : g_latency_error
+    $error("apv_pstore pipeline depth differs from PS_READ_LATENCY");
   end
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
-    a_set_visible :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) set_seen[port] |-> ##2 o_rsp[port].linked)
-    else $error("apv_pstore linked read missed the set of the cycle before");
-
     a_rsp_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_accept[port] && (i_req[port].op != PS_SET) |-> ##2 o_rsp_valid[port])
-    else $error("apv_pstore response missing two cycles after a read");
+        port_accept[port] |-> ##PS_READ_LATENCY o_rsp_valid[port])
+    else $error("apv_pstore response missing PS_READ_LATENCY cycles after a read");
 
     a_rsp_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[port] |-> $past(
-        port_accept[port] && (i_req[port].op != PS_SET), 2
+        port_accept[port], PS_READ_LATENCY
     ))
-    else $error("apv_pstore response without a read two cycles earlier");
+    else $error("apv_pstore response without a read PS_READ_LATENCY cycles earlier");
 
+    a_no_ready_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready[port])
+    else $error("apv_pstore port ready in reset");
   end
 `endif
 

@@ -10,11 +10,13 @@ module apv_pstore_tb;
   parameter int unsigned MAX_PARTICLES = 256;
   parameter int unsigned FRAMES = 24;
 
-  localparam int unsigned PORTS = 3;
-  localparam int unsigned MAX_BINS_X = MAX_WIDTH / 16;
-  localparam int unsigned MAX_BINS_Y = MAX_HEIGHT / 16;
+  localparam int unsigned PORTS = 5;
+  localparam int unsigned SIDE_PORT = PORTS - 1;
+  localparam int unsigned BANKS = 4;
   localparam int unsigned FIT_REC_W = $bits(fit_rec_t);
   localparam int unsigned FIT_EOF_W = $bits(fit_eof_t);
+  localparam int unsigned SIDE_PER_WORD = 32;
+  localparam int unsigned HEADS_PER_WORD = 4;
 
   // Frame styles
   localparam int unsigned STYLE_RANDOM = 0;
@@ -25,6 +27,11 @@ module apv_pstore_tb;
   localparam int unsigned STYLE_EMPTY = 5;
   localparam int unsigned STYLE_EDGES = 6;
   localparam int unsigned STYLES = 7;
+
+  typedef struct {
+    ps_op_e      op;
+    int unsigned addr;
+  } read_t;
 
   logic                      clk;
   logic                      rst_n;
@@ -50,22 +57,25 @@ module apv_pstore_tb;
   int unsigned               errors;
   int unsigned               checks;
   int unsigned               max_wait         [PORTS];
-  int unsigned               dropped_sets;
   int unsigned               total_walked;
+  int unsigned               blank_reads;
+  int unsigned               close_reads;
 
-  // Expected contents per slot
+  // Expected contents per slot, heads keyed by bin address
   int unsigned               exp_frame        [SLOTS];
   int unsigned               exp_width        [SLOTS];
   int unsigned               exp_height       [SLOTS];
   int unsigned               exp_count        [SLOTS];
   link_t                     exp_link         [SLOTS];
   fit_eof_t                  exp_eof          [SLOTS];
-  int unsigned               exp_x            [SLOTS] [MAX_PARTICLES];
-  int unsigned               exp_y            [SLOTS] [MAX_PARTICLES];
-  int unsigned               exp_amp          [SLOTS] [MAX_PARTICLES];
-  bit                        exp_sat          [SLOTS] [MAX_PARTICLES];
-  bit                        exp_fallback     [SLOTS] [MAX_PARTICLES];
-  bit                        exp_set          [SLOTS] [MAX_PARTICLES];
+  prec_t                     exp_rec          [SLOTS]        [MAX_PARTICLES];
+  int unsigned               exp_bin          [SLOTS]        [MAX_PARTICLES];
+  int unsigned               exp_head         [SLOTS]        [int unsigned];
+
+  // Frame being built
+  int unsigned               build_slot;
+  int unsigned               build_peaks;
+  int unsigned               build_last       [int unsigned];
 
   // Frame progress
   fit_out_t                  entries          [    $];
@@ -74,13 +84,13 @@ module apv_pstore_tb;
   int unsigned               walked_frames;
   int unsigned               close_queue      [    $];
   bit                        stop_traffic;
+  int unsigned               send_gap;
 
   // Expected run ends, frame closed last or -1 for a run that closed none
   int                        exp_stops        [    $];
   int unsigned               stops_seen;
   int unsigned               empty_stops_seen;
   int unsigned               closes_at_stop;
-  int unsigned               set_reads;
 
   apv_pstore #(
       .MAX_WIDTH    (MAX_WIDTH),
@@ -129,18 +139,99 @@ module apv_pstore_tb;
     return value;
   endfunction
 
-  // Build the entries of one frame and remember what the slot must hold
+  function automatic int unsigned bins_of(input int unsigned pixels);
+    return (pixels + 15) / 16;
+  endfunction
+
+  function automatic int unsigned bin_key(input int unsigned bx, input int unsigned by);
+    return (by << BINX_W) | bx;
+  endfunction
+
+  // Start the entries of a frame
+  task automatic begin_frame(input int unsigned frame, input int unsigned width,
+                             input int unsigned height);
+    frame_ctx_t ctx;
+    build_slot  = frame % SLOTS;
+    build_peaks = 0;
+    build_last.delete();
+    ctx = '0;
+    ctx.frame = FRAME_W'(frame);
+    ctx.width = DIM_W'(width);
+    ctx.height = DIM_W'(height);
+    ctx.link = link_t'($urandom);
+    entries.delete();
+    entries.push_back('{kind: ENTRY_SOF, payload: ctx});
+    exp_frame[build_slot]  = frame;
+    exp_width[build_slot]  = width;
+    exp_height[build_slot] = height;
+    exp_link[build_slot]   = ctx.link;
+    exp_count[build_slot]  = 0;
+    exp_head[build_slot].delete();
+  endtask
+
+  // Add one peak at pixel (x, y) with a fit offset in 1/32 pixel
+  task automatic add_peak(input int unsigned x, input int unsigned y, input int dx, input int dy);
+    int unsigned slot = build_slot;
+    int unsigned width = exp_width[slot];
+    int unsigned height = exp_height[slot];
+    fit_rec_t    rec;
+    fit_out_t    entry;
+    rec = '0;
+    rec.x = POS_W'(clamp_position(32 * int'(x) + dx, 32 * (width - 1)));
+    rec.y = POS_W'(clamp_position(32 * int'(y) + dy, 32 * (height - 1)));
+    rec.amp = AMP_W'($urandom);
+    rec.sat = 1'($urandom);
+    rec.fallback = 1'($urandom);
+    entry = '0;
+    entry.kind = ENTRY_PEAK;
+    entry.payload[FIT_REC_W-1:0] = rec;
+    entries.push_back(entry);
+    build_peaks++;
+    if (exp_count[slot] < MAX_PARTICLES) begin
+      int unsigned index = exp_count[slot];
+      int unsigned key = bin_key(int'(rec.x) >> 9, int'(rec.y) >> 9);
+      exp_rec[slot][index].xoff = rec.x[OFF_W-1:0];
+      exp_rec[slot][index].yoff = rec.y[OFF_W-1:0];
+      exp_rec[slot][index].amp = rec.amp;
+      exp_rec[slot][index].sat = rec.sat;
+      exp_rec[slot][index].fallback = rec.fallback;
+      exp_rec[slot][index].next = PART_W'(build_last.exists(key) ? build_last[key] : index);
+      exp_bin[slot][index] = key;
+      build_last[key] = index;
+      exp_head[slot][key] = index;
+      exp_count[slot]++;
+    end
+  endtask
+
+  // Close the entries of a frame, now and then with a run end or two after it
+  task automatic end_frame(input bit may_stop);
+    fit_eof_t eof;
+    fit_out_t entry;
+    eof = '0;
+    eof.truncated = (build_peaks > MAX_PARTICLES);
+    eof.fifo_drops = DROP_W'($urandom_range(3));
+    eof.cap_drops = (build_peaks > MAX_PARTICLES) ? DROP_W'(build_peaks - MAX_PARTICLES) : '0;
+    exp_eof[build_slot] = eof;
+    entry = '0;
+    entry.kind = ENTRY_EOF;
+    entry.payload[FIT_EOF_W-1:0] = eof;
+    entries.push_back(entry);
+    if (may_stop && $urandom_range(3) == 0) begin
+      entries.push_back('{kind: ENTRY_STOP, payload: '0});
+      exp_stops.push_back(int'(exp_frame[build_slot]));
+      if ($urandom_range(3) == 0) begin
+        entries.push_back('{kind: ENTRY_STOP, payload: '0});
+        exp_stops.push_back(-1);
+      end
+    end
+  endtask
+
+  // Build a random frame of one style
   task automatic make_frame(input int unsigned frame, input int unsigned style);
-    int unsigned slot = frame % SLOTS;
     int unsigned width;
     int unsigned height;
     int unsigned last_row;
     int unsigned per_mille;
-    int unsigned stored;
-    int unsigned peaks;
-    frame_ctx_t  ctx;
-    fit_eof_t    eof;
-    fit_out_t    entry;
 
     case (style)
       STYLE_SMALL: begin
@@ -166,81 +257,22 @@ module apv_pstore_tb;
     endcase
     last_row = (style == STYLE_SHORT) ? $urandom_range(height / 3) : height - 1;
 
-    ctx = '0;
-    ctx.frame = FRAME_W'(frame);
-    ctx.width = DIM_W'(width);
-    ctx.height = DIM_W'(height);
-    ctx.link = link_t'($urandom);
-    entries.delete();
-    entries.push_back('{kind: ENTRY_SOF, payload: ctx});
-
-    exp_frame[slot] = frame;
-    exp_width[slot] = width;
-    exp_height[slot] = height;
-    exp_link[slot] = ctx.link;
-
-    stored = 0;
-    peaks = 0;
+    begin_frame(frame, width, height);
     for (int y = 0; y <= int'(last_row); y++) begin
       for (int x = 0; x < int'(width); x++) begin
-        bit       corner;
-        int       dx;
-        int       dy;
-        fit_rec_t rec;
+        bit corner;
         corner = (x == 0 || x == int'(width) - 1) && (y == 0 || y == int'(height) - 1);
         if (!(corner && style == STYLE_EDGES) && ($urandom_range(999) >= per_mille)) continue;
 
         // Push some fits to the far side of a bin edge
         if (style == STYLE_EDGES || $urandom_range(3) == 0) begin
-          dx = $urandom_range(1) ? 16 : -16;
-          dy = $urandom_range(1) ? 16 : -16;
+          add_peak(x, y, $urandom_range(1) ? 16 : -16, $urandom_range(1) ? 16 : -16);
         end else begin
-          dx = int'($urandom_range(32)) - 16;
-          dy = int'($urandom_range(32)) - 16;
-        end
-        rec = '0;
-        rec.x = POS_W'(clamp_position(32 * x + dx, 32 * (width - 1)));
-        rec.y = POS_W'(clamp_position(32 * y + dy, 32 * (height - 1)));
-        rec.amp = AMP_W'($urandom);
-        rec.sat = 1'($urandom);
-        rec.fallback = 1'($urandom);
-        entry = '0;
-        entry.kind = ENTRY_PEAK;
-        entry.payload[FIT_REC_W-1:0] = rec;
-        entries.push_back(entry);
-        peaks++;
-        if (stored < MAX_PARTICLES) begin
-          exp_x[slot][stored] = int'(rec.x);
-          exp_y[slot][stored] = int'(rec.y);
-          exp_amp[slot][stored] = int'(rec.amp);
-          exp_sat[slot][stored] = rec.sat;
-          exp_fallback[slot][stored] = rec.fallback;
-          exp_set[slot][stored] = 1'b0;
-          stored++;
+          add_peak(x, y, int'($urandom_range(32)) - 16, int'($urandom_range(32)) - 16);
         end
       end
     end
-    exp_count[slot] = stored;
-
-    eof = '0;
-    eof.truncated = (peaks > MAX_PARTICLES);
-    eof.fifo_drops = DROP_W'($urandom_range(3));
-    eof.cap_drops = (peaks > MAX_PARTICLES) ? DROP_W'(peaks - MAX_PARTICLES) : '0;
-    exp_eof[slot] = eof;
-    entry = '0;
-    entry.kind = ENTRY_EOF;
-    entry.payload[FIT_EOF_W-1:0] = eof;
-    entries.push_back(entry);
-
-    // End the run after some frames, now and then twice so that the second run is empty
-    if ($urandom_range(3) == 0) begin
-      entries.push_back('{kind: ENTRY_STOP, payload: '0});
-      exp_stops.push_back(int'(frame));
-      if ($urandom_range(3) == 0) begin
-        entries.push_back('{kind: ENTRY_STOP, payload: '0});
-        exp_stops.push_back(-1);
-      end
-    end
+    end_frame(1'b1);
   endtask
 
   // Offer entries with random gaps, holding each until it is taken
@@ -260,21 +292,42 @@ module apv_pstore_tb;
     end
   endtask
 
-  // One access, response checked two cycles after acceptance
-  task automatic access (input int unsigned port, input ps_op_e op, input int unsigned slot,
-                         input int unsigned addr, output ps_rsp_t result);
-    bit filling;
-    access_filling(port, op, slot, addr, result, filling);
-  endtask
+  // Expected answer to a read of a closed slot
+  function automatic ps_rsp_t expected(input int unsigned port, input int unsigned slot,
+                                       input read_t read);
+    ps_rsp_t result = '0;
+    if (read.op == PS_HEAD) begin
+      int unsigned bx = read.addr & ((1 << BINX_W) - 1);
+      int unsigned by = read.addr >> BINX_W;
+      if (bx < bins_of(
+              exp_width[slot]
+          ) && by < bins_of(
+              exp_height[slot]
+          ) && exp_head[slot].exists(
+              read.addr
+          )) begin
+        result.head.nonempty = 1'b1;
+        result.head.index = PART_W'(exp_head[slot][read.addr]);
+      end
+    end else begin
+      // Only the side port gets the low amplitude bits and the fit flags
+      result.rec = exp_rec[slot][read.addr];
+      if (port != SIDE_PORT) begin
+        result.rec.amp[1:0] = 2'b00;
+        result.rec.sat = 1'b0;
+        result.rec.fallback = 1'b0;
+      end
+    end
+    return result;
+  endfunction
 
-  // One access, also telling whether its slot was filling when it was accepted
-  task automatic access_filling(input int unsigned port, input ps_op_e op, input int unsigned slot,
-                                input int unsigned addr, output ps_rsp_t result,
-                                output bit filling);
+  // One read at a time, the response checked at exactly PS_READ_LATENCY cycles
+  task automatic access (input int unsigned port, input int unsigned slot, input read_t read,
+                         output ps_rsp_t result);
     int unsigned waited = 0;
     int unsigned accepted;
     port_valid[port] = 1'b1;
-    port_req[port]   = '{op: op, slot: SLOT_W'(slot), addr: PART_W'(addr)};
+    port_req[port]   = '{op: read.op, slot: SLOT_W'(slot), addr: PART_W'(read.addr)};
     #1;
     while (!req_ready[port]) begin
       @(negedge clk);
@@ -283,16 +336,13 @@ module apv_pstore_tb;
     end
     if (waited > max_wait[port]) max_wait[port] = waited;
     accepted = cycle;
-    filling  = (desc[slot].state == SLOT_FILLING);
     @(negedge clk);
     port_valid[port] = 1'b0;
-    result = '0;
-    if (op == PS_SET) begin
-      if (rsp_valid[port]) fail($sformatf("port %0d response to a set", port));
-      return;
+    for (int step = 1; step < PS_READ_LATENCY; step++) begin
+      if (rsp_valid[port])
+        fail($sformatf("port %0d response %0d cycles after acceptance", port, step));
+      @(negedge clk);
     end
-    if (rsp_valid[port]) fail($sformatf("port %0d response one cycle after acceptance", port));
-    @(negedge clk);
     if (!rsp_valid[port] || cycle != accepted + PS_READ_LATENCY) begin
       fail($sformatf("port %0d response missing %0d cycles after acceptance", port, PS_READ_LATENCY
            ));
@@ -300,21 +350,98 @@ module apv_pstore_tb;
     result = rsp[port];
   endtask
 
-  function automatic int unsigned bins_of(input int unsigned pixels);
-    return (pixels + 15) / 16;
-  endfunction
+  // Reads back to back on one port, each checked against the expected answer. Reads of a slot
+  // that is filling when they are accepted must come back blank.
+  task automatic stream(input int unsigned port, input int unsigned slot, input read_t reads[$],
+                        output int unsigned waits);
+    int unsigned accepted_at          [$];
+    read_t       wanted               [$];
+    bit          blank                [$];
+    int unsigned received = 0;
+    int unsigned total = reads.size();
+    waits = 0;
+    fork
+      begin
+        foreach (reads[index]) begin
+          int unsigned waited = 0;
+          port_valid[port] = 1'b1;
+          port_req[port] = '{
+              op: reads[index].op,
+              slot: SLOT_W'(slot),
+              addr: PART_W'(reads[index].addr)
+          };
+          #1;
+          while (!req_ready[port]) begin
+            @(negedge clk);
+            #1;
+            waited++;
+          end
+          waits += waited;
+          if (waited > max_wait[port]) max_wait[port] = waited;
+          accepted_at.push_back(cycle);
+          wanted.push_back(reads[index]);
+          blank.push_back(desc[slot].state == SLOT_FILLING);
+          @(negedge clk);
+        end
+        port_valid[port] = 1'b0;
+      end
+      begin
+        while (received < total) begin
+          @(negedge clk);
+          if (rsp_valid[port]) begin
+            read_t   read;
+            ps_rsp_t want;
+            bit      filling;
+            if (wanted.size() == 0) begin
+              fail($sformatf("port %0d response without a request", port));
+              break;
+            end
+            read = wanted.pop_front();
+            filling = blank.pop_front();
+            if (cycle != accepted_at.pop_front() + PS_READ_LATENCY) begin
+              fail($sformatf("port %0d response off its latency", port));
+            end
+            want = filling ? '0 : expected(port, slot, read);
 
-  // Walk every bin row of the given parity and follow each list to its end
+            // A record past the count of a closed slot holds no defined value
+            if (!filling && read.op == PS_REC && read.addr >= exp_count[slot]) want = rsp[port];
+            if (rsp[port] != want) begin
+              fail($sformatf(
+                   "port %0d slot %0d %s %0d read %h, expected %h",
+                   port,
+                   slot,
+                   read.op.name(),
+                   read.addr,
+                   rsp[port],
+                   want
+                   ));
+            end
+            if (filling) blank_reads++;
+            received++;
+            checks++;
+          end
+        end
+      end
+    join
+  endtask
+
+  // Walk every fourth bin row from the given one and follow each list to its end
   task automatic walk_rows(input int unsigned port, input int unsigned slot,
-                           input int unsigned parity, ref int unsigned seen[]);
+                           input int unsigned phase, ref int unsigned seen[]);
     ps_rsp_t result;
-    for (int by = int'(parity); by < int'(bins_of(exp_height[slot])); by += 2) begin
+    for (int by = int'(phase); by < int'(bins_of(exp_height[slot])); by += 4) begin
       for (int bx = 0; bx < int'(bins_of(exp_width[slot])); bx++) begin
         int unsigned index;
         int unsigned previous;
         int unsigned steps;
-        access (port, PS_HEAD, slot, (by << BINX_W) | bx, result);
+        int unsigned key;
+        read_t       read;
+        read = '{op: PS_HEAD, addr: bin_key(bx, by)};
+        access (port, slot, read, result);
         checks++;
+        if (result != expected(port, slot, read)) begin
+          fail($sformatf("slot %0d bin (%0d,%0d) head %h", slot, bx, by, result.head));
+        end
         if (!result.head.nonempty) continue;
         index = int'(result.head.index);
         previous = MAX_PARTICLES;
@@ -331,24 +458,14 @@ module apv_pstore_tb;
                  ));
             break;
           end
-          access (port, PS_REC, slot, index, result);
+          read = '{op: PS_REC, addr: index};
+          access (port, slot, read, result);
           checks++;
           seen[index]++;
-          if (((exp_x[slot][index] >> 9) != bx) || ((exp_y[slot][index] >> 9) != by)
-              || (int'(result.rec.xoff) != (exp_x[slot][index] & 511))
-              || (int'(result.rec.yoff) != (exp_y[slot][index] & 511))
-              || (int'(result.rec.amp) != exp_amp[slot][index])
-              || (result.rec.sat != exp_sat[slot][index])
-              || (result.rec.fallback != exp_fallback[slot][index])) begin
+          key = bin_key(bx, by);
+          if ((result != expected(port, slot, read)) || (key != exp_bin[slot][index])) begin
             fail($sformatf(
-                 "slot %0d record %0d found in bin (%0d,%0d) as %0d/%0d/%0d",
-                 slot,
-                 index,
-                 bx,
-                 by,
-                 result.rec.xoff,
-                 result.rec.yoff,
-                 result.rec.amp
+                 "slot %0d record %0d found in bin (%0d,%0d) as %h", slot, index, bx, by, result.rec
                  ));
           end
           previous = index;
@@ -370,55 +487,55 @@ module apv_pstore_tb;
         bx = $urandom_range(bins_of(exp_width[slot]) - 1);
         by = bins_of(exp_height[slot]);
       end
-      access (port, PS_HEAD, slot, (by << BINX_W) | bx, result);
+      access (port, slot, '{op: PS_HEAD, addr: bin_key(bx, by)}, result);
       checks++;
       if (result.head.nonempty)
         fail($sformatf("slot %0d bin (%0d,%0d) outside the frame", slot, bx, by));
     end
   endtask
 
-  // Linked bits start clear, sets stick, and sets on the filling slot are dropped
-  task automatic check_linked(input int unsigned slot);
-    ps_rsp_t result;
-    int      filling;
+  // Every record by index, back to back
+  function automatic void all_records(input int unsigned slot, output read_t reads[$]);
+    reads.delete();
     for (int index = 0; index < int'(exp_count[slot]); index++) begin
-      access (2, PS_LINKED, slot, index, result);
-      checks++;
-      if (result.linked != exp_set[slot][index]) begin
-        fail($sformatf("slot %0d record %0d linked %0b when first read", slot, index, result.linked
-             ));
-      end
-      if ($urandom_range(1)) begin
-        access (2, PS_SET, slot, index, result);
-        exp_set[slot][index] = 1'b1;
-      end
+      reads.push_back('{op: PS_REC, addr: index});
     end
-    for (int index = 0; index < int'(exp_count[slot]); index++) begin
-      access (2, PS_LINKED, slot, index, result);
-      checks++;
-      if (result.linked != exp_set[slot][index]) begin
-        fail($sformatf("slot %0d record %0d linked %0b after sets", slot, index, result.linked));
-      end
-    end
+  endfunction
 
-    // Reads and sets aimed at the filling slot
-    filling = -1;
-    for (int other = 0; other < SLOTS; other++) begin
-      if (desc[other].state == SLOT_FILLING) filling = other;
-    end
-    if (filling >= 0) begin
-      repeat (8) begin
-        int unsigned index = $urandom_range(MAX_PARTICLES - 1);
-        bit          dropped;
-
-        // A set that meets the slot after its close is a real set
-        access_filling(2, PS_SET, filling, index, result, dropped);
-        if (dropped) dropped_sets++;
-        else if (index < exp_count[filling]) exp_set[filling][index] = 1'b1;
-        access (2, ps_op_e'($urandom_range(2)), filling, $urandom_range(MAX_PARTICLES - 1), result);
+  // Random reads of heads inside the geometry and of stored records
+  function automatic void random_reads(input int unsigned slot, input int unsigned count,
+                                       input int kind, output read_t reads[$]);
+    reads.delete();
+    repeat (count) begin
+      bit head = (kind < 0) ? 1'($urandom) : (kind == int'(PS_HEAD));
+      if (exp_count[slot] == 0) head = 1'b1;
+      if (head) begin
+        reads.push_back('{op: PS_HEAD,
+                        addr:
+                        bin_key
+                        (
+                            $urandom_range(
+                                bins_of(exp_width[slot]) - 1
+                            ),
+                            $urandom_range(
+                                bins_of(exp_height[slot]) - 1)
+                        )
+                        });
+      end else begin
+        reads.push_back('{op: PS_REC, addr: $urandom_range(exp_count[slot] - 1)});
       end
     end
-  endtask
+  endfunction
+
+  // Random record reads of one bank
+  function automatic void bank_reads(input int unsigned slot, input int unsigned count,
+                                     input int unsigned bank, output read_t reads[$]);
+    reads.delete();
+    repeat (count) begin
+      int unsigned index = BANKS * $urandom_range((exp_count[slot] - 1 - bank) / BANKS) + bank;
+      reads.push_back('{op: PS_REC, addr: index});
+    end
+  endfunction
 
   // Check the descriptor of a closed slot
   task automatic check_desc(input int unsigned slot);
@@ -442,139 +559,47 @@ module apv_pstore_tb;
     end
   endtask
 
-  // Read records on one slot from every port back to back, so all ports meet on one RAM
-  task automatic burst(input int unsigned port, input int unsigned slot);
-    int unsigned accepted_at[$];
-    int unsigned wanted[$];
-    int unsigned received = 0;
+  // Reads back to back on every port at once
+  task automatic stream_all(input int unsigned slots[PORTS], input read_t reads[PORTS][$],
+                            output int unsigned waits[PORTS]);
     fork
-      begin
-        for (int request = 0; request < 24; request++) begin
-          int unsigned index = $urandom_range(exp_count[slot] - 1);
-          int unsigned waited = 0;
-          port_valid[port] = 1'b1;
-          port_req[port]   = '{op: PS_REC, slot: SLOT_W'(slot), addr: PART_W'(index)};
-          #1;
-          while (!req_ready[port]) begin
-            @(negedge clk);
-            #1;
-            waited++;
-          end
-          if (waited > max_wait[port]) max_wait[port] = waited;
-          accepted_at.push_back(cycle);
-          wanted.push_back(index);
-          @(negedge clk);
-        end
-        port_valid[port] = 1'b0;
-      end
-      begin
-        while (received < 24) begin
-          @(negedge clk);
-          if (rsp_valid[port]) begin
-            int unsigned index;
-            if (wanted.size() == 0) begin
-              fail($sformatf("port %0d response without a request", port));
-              break;
-            end
-            index = wanted.pop_front();
-            if (cycle != accepted_at.pop_front() + PS_READ_LATENCY) begin
-              fail($sformatf("port %0d burst response late", port));
-            end
-            if ((int'(rsp[port].rec.xoff) != (exp_x[slot][index] & 511))
-                || (int'(rsp[port].rec.yoff) != (exp_y[slot][index] & 511))
-                || (int'(rsp[port].rec.amp) != exp_amp[slot][index])) begin
-              fail($sformatf("port %0d burst read of record %0d", port, index));
-            end
-            received++;
-            checks++;
-          end
-        end
-      end
+      stream(0, slots[0], reads[0], waits[0]);
+      stream(1, slots[1], reads[1], waits[1]);
+      stream(2, slots[2], reads[2], waits[2]);
+      stream(3, slots[3], reads[3], waits[3]);
+      stream(4, slots[4], reads[4], waits[4]);
     join
   endtask
 
-  // One access that also gives the cycle it was accepted in
-  task automatic access_timed(input int unsigned port, input ps_op_e op, input int unsigned slot,
-                              input int unsigned addr, output ps_rsp_t result,
-                              output int unsigned accepted);
-    port_valid[port] = 1'b1;
-    port_req[port]   = '{op: op, slot: SLOT_W'(slot), addr: PART_W'(addr)};
-    #1;
-    while (!req_ready[port]) begin
-      @(negedge clk);
-      #1;
-    end
-    accepted = cycle;
-    @(negedge clk);
-    port_valid[port] = 1'b0;
-    result = '0;
-    if (op == PS_SET) return;
-    @(negedge clk);
-    result = rsp[port];
-  endtask
-
-  // A set must be seen by a linked read accepted in any later cycle
-  task automatic set_then_read(input int unsigned slot);
-    for (int trial = 0; trial < 8; trial++) begin
-      int unsigned index = $urandom_range(exp_count[slot] - 1);
-      int unsigned set_port = $urandom_range(PORTS - 1);
-      int unsigned read_port = (set_port + 1 + $urandom_range(PORTS - 2)) % PORTS;
-      int unsigned set_cycle;
-      int unsigned read_cycle;
-      ps_rsp_t     result;
-      ps_rsp_t     ignored;
-      fork
-        access_timed(set_port, PS_SET, slot, index, ignored, set_cycle);
-        begin
-          // Offer the read in the same cycle or in the one after
-          if (trial % 2 == 1) @(negedge clk);
-          access_timed(read_port, PS_LINKED, slot, index, result, read_cycle);
-        end
-      join
-      checks++;
-      if (read_cycle > set_cycle) begin
-        set_reads++;
-        if (!result.linked) begin
-          fail($sformatf(
-               "slot %0d record %0d set in cycle %0d, read clear in cycle %0d",
-               slot,
-               index,
-               set_cycle,
-               read_cycle
-               ));
-        end
-      end else if (result.linked != exp_set[slot][index]) begin
-        fail($sformatf(
-             "slot %0d record %0d read before its set gave %0b", slot, index, result.linked));
-      end
-      exp_set[slot][index] = 1'b1;
-    end
-  endtask
-
-  // Walk one closed frame with all three ports
+  // Walk one closed frame on the four search ports, scan it by index on the side port, then read
+  // it from every port at once
   task automatic walk_frame(input int unsigned frame);
     int unsigned slot = frame % SLOTS;
-    int unsigned seen[];
+    int unsigned seen                 [];
+    read_t       scan                 [$    ];
+    read_t       mixed                [PORTS] [$];
+    int unsigned slots                [PORTS];
+    int unsigned waits                [PORTS];
     seen = new[MAX_PARTICLES];
     check_desc(slot);
+    all_records(slot, scan);
     fork
       walk_rows(0, slot, 0, seen);
       walk_rows(1, slot, 1, seen);
-      check_linked(slot);
+      walk_rows(2, slot, 2, seen);
+      walk_rows(3, slot, 3, seen);
+      stream(SIDE_PORT, slot, scan, waits[SIDE_PORT]);
     join
     for (int index = 0; index < int'(exp_count[slot]); index++) begin
       if (seen[index] != 1) begin
         fail($sformatf("frame %0d record %0d found %0d times", frame, index, seen[index]));
       end
     end
-    if (exp_count[slot] > 0) begin
-      set_then_read(slot);
-      fork
-        burst(0, slot);
-        burst(1, slot);
-        burst(2, slot);
-      join
+    for (int port = 0; port < PORTS; port++) begin
+      slots[port] = slot;
+      random_reads(slot, 24, -1, mixed[port]);
     end
+    stream_all(slots, mixed, waits);
     total_walked++;
   endtask
 
@@ -592,13 +617,13 @@ module apv_pstore_tb;
   // Follow run ends: each comes after the close of its last frame and before the next close
   always @(negedge clk) begin
     if (rst_n && stop_valid) begin
-      int expected;
+      int expected_stop;
       stops_seen++;
       if (exp_stops.size() == 0) begin
         fail("run end that was never sent");
       end else begin
-        expected = exp_stops.pop_front();
-        if (expected < 0) begin
+        expected_stop = exp_stops.pop_front();
+        if (expected_stop < 0) begin
           empty_stops_seen++;
           if (!stop_empty || closed_frames != closes_at_stop) begin
             fail($sformatf(
@@ -607,18 +632,19 @@ module apv_pstore_tb;
                  closed_frames - closes_at_stop
                  ));
           end
-        end else if (stop_empty || int'(stop_frame) != expected
-                     || int'(closed_frames) != expected + 1) begin
+        end else if (stop_empty || int'(stop_frame) != expected_stop
+                     || int'(closed_frames) != expected_stop + 1) begin
           fail($sformatf(
                "run end frame %0d empty %0b after %0d closes, expected frame %0d",
                stop_frame,
                stop_empty,
                closed_frames,
-               expected
+               expected_stop
                ));
-        end else if (desc[(expected+1)%SLOTS].state == SLOT_FILLING
-                     && int'(desc[(expected+1)%SLOTS].frame) == expected + 1) begin
-          fail($sformatf("run end after frame %0d came after the next start of frame", expected));
+        end else if (desc[(expected_stop+1)%SLOTS].state == SLOT_FILLING
+                     && int'(desc[(expected_stop+1)%SLOTS].frame) == expected_stop + 1) begin
+          fail($sformatf("run end after frame %0d came after the next start of frame", expected_stop
+               ));
         end
       end
       closes_at_stop = closed_frames;
@@ -659,20 +685,174 @@ module apv_pstore_tb;
     join
   endtask
 
-  // Reset in the middle of a frame, then send and read in the first cycle after it
-  task automatic reset_mid_frame();
-    ps_rsp_t result;
-    make_frame(sent_frames, STYLE_RANDOM);
-    stop_traffic = 1'b0;
+  // Wait for the close of the frame just sent
+  task automatic wait_close();
+    int unsigned timeout = 0;
+    while (close_queue.size() == 0) begin
+      @(negedge clk);
+      timeout++;
+      if (timeout > 400000) begin
+        fail("no close pulse");
+        $finish;
+      end
+    end
+    void'(close_queue.pop_front());
+  endtask
+
+  // Check that no port of a parallel case waited
+  function automatic void check_no_wait(input int unsigned waits[PORTS], input string what);
+    for (int port = 0; port < PORTS; port++) begin
+      if (waits[port] != 0)
+        fail($sformatf("port %0d waited %0d cycles %s", port, waits[port], what));
+    end
+  endfunction
+
+  // Reads on different slots, arrays and banks proceed together, and one bank is shared
+  task automatic parallel_slots();
+    read_t       reads                       [PORTS] [$];
+    int unsigned slots                       [PORTS];
+    int unsigned waits                       [PORTS];
+    int unsigned first = sent_frames % SLOTS;
+    int unsigned other = (first + 1) % SLOTS;
+    int unsigned third = (first + 2) % SLOTS;
+    $display("parallel reads of different slots, arrays and banks");
+
+    // One search port on each slot
+    for (int port = 0; port < PORTS; port++) begin
+      slots[port] = (first + port) % SLOTS;
+      if (port == SIDE_PORT) reads[port].delete();
+      else random_reads(slots[port], 64, -1, reads[port]);
+    end
+    stream_all(slots, reads, waits);
+    check_no_wait(waits, "on its own slot");
+
+    // Heads and records of two slots, records of a third on the side port
+    if (exp_count[first] < BANKS || exp_count[other] == 0 || exp_count[third] == 0) begin
+      $display("parallel reads: a slot with few records leaves out the array and bank cases");
+      return;
+    end
+    slots = '{first, first, other, other, third};
+    random_reads(first, 64, int'(PS_HEAD), reads[0]);
+    random_reads(first, 64, int'(PS_REC), reads[1]);
+    random_reads(other, 64, int'(PS_HEAD), reads[2]);
+    random_reads(other, 64, int'(PS_REC), reads[3]);
+    random_reads(third, 64, int'(PS_REC), reads[4]);
+    stream_all(slots, reads, waits);
+    check_no_wait(waits, "beside another array");
+
+    // Four ports on the four record banks of one slot, heads of it on the side port
+    slots = '{first, first, first, first, first};
+    for (int port = 0; port < BANKS; port++) bank_reads(first, 64, (port + 1) % BANKS, reads[port]);
+    random_reads(first, 64, int'(PS_HEAD), reads[SIDE_PORT]);
+    stream_all(slots, reads, waits);
+    check_no_wait(waits, "on its own bank");
+
+    // Two ports on one bank share it cycle by cycle
+    bank_reads(first, 64, 3, reads[0]);
+    bank_reads(first, 64, 3, reads[1]);
+    fork
+      stream(0, first, reads[0], waits[0]);
+      stream(1, first, reads[1], waits[1]);
+    join
+    $display("two ports on one record bank waited %0d and %0d cycles", waits[0], waits[1]);
+    if (waits[0] + waits[1] < 120 || waits[0] + waits[1] > 130) begin
+      fail("two ports on one bank did not alternate");
+    end
+
+    // Every port on one bank, none waiting more than a turn
+    for (int port = 0; port < PORTS; port++) bank_reads(first, 32, 2, reads[port]);
+    stream_all(slots, reads, waits);
+  endtask
+
+  // Send one directed frame and read it in the cycle of its close pulse. Reads of the filling
+  // slot meanwhile come back blank.
+  task automatic directed_frame(input int unsigned width, input int unsigned height,
+                                input int unsigned records, input bit bottom_right);
+    int unsigned slot = sent_frames % SLOTS;
+    int unsigned spread;
+    int unsigned step;
+    int unsigned last_key;
+    read_t       reads                      [    $];
+    read_t       head                       [    $];
+    read_t       last                       [    $];
+    int unsigned waits                      [PORTS];
+    bit          closing;
+    begin_frame(sent_frames, width, height);
+
+    // Spread the records in raster order, the last one in the bottom-right bin if asked
+    spread = bottom_right ? records - 1 : records;
+    step   = (spread == 0) ? 1 : (width * height - 1) / spread;
+    for (int index = 0; index < int'(spread); index++) begin
+      int unsigned pixel = index * step + $urandom_range(step - 1);
+      add_peak(pixel % width, pixel / width, int'($urandom_range(32)) - 16, int'($urandom_range(32
+               )) - 16);
+    end
+    if (bottom_right) add_peak(width - 1, height - 1, 0, 0);
+    end_frame(1'b0);
+    $display("directed frame %0d: %0dx%0d, %0d records", sent_frames, width, height,
+             exp_count[slot]);
+
+    // Read the filling slot while its words are still in the buffers, when the frame is long
+    // enough for those reads to end before the close
+    for (int index = 0; index < 8; index++) reads.push_back('{op: PS_REC, addr: index});
+    reads.push_back('{op: PS_HEAD, addr: 0});
+    closing = 1'b0;
+    waits   = '{default: 0};
     fork
       send_entries(0);
       begin
-        repeat ($urandom_range(entries.size() / 2 + 2, 2)) @(negedge clk);
-        rst_n = 1'b0;
-        stop_traffic = 1'b1;
+        if (records >= 16) begin
+          while (desc[slot].state != SLOT_FILLING) @(negedge clk);
+          stream(1, slot, reads, waits[1]);
+        end
+      end
+
+      // Read the last record and its bin in the cycle of the close pulse
+      begin
+        while (!close_valid) @(negedge clk);
+        closing = 1'b1;
+        if (exp_count[slot] > 0) begin
+          last_key = exp_bin[slot][exp_count[slot]-1];
+          last.push_back('{op: PS_REC, addr: exp_count[slot] - 1});
+          head.push_back('{op: PS_HEAD, addr: last_key});
+          fork
+            stream(SIDE_PORT, slot, last, waits[SIDE_PORT]);
+            stream(0, slot, head, waits[0]);
+          join
+          close_reads++;
+        end
       end
     join
+    if (!closing) fail("directed frame never closed");
+    if (waits[0] != 0 || waits[SIDE_PORT] != 0) fail("reads in the close cycle had to wait");
+    wait_close();
+    sent_frames++;
+    closed_frames = sent_frames;
+    walk_frame(sent_frames - 1);
+    walked_frames = sent_frames;
+  endtask
+
+  // Last words of both packed arrays, partial and full
+  task automatic buffer_words();
+    int unsigned counts[$] = '{1, 31, 32, 33, 63, 64, 65, 5};
+    int unsigned widths[$] = '{64, 68, 72, 76, 80, 84, 100, 116};
+    $display("packed words: side words of every fill and head words of every row width");
+    foreach (counts[index]) begin
+      int unsigned width = widths[index];
+      int unsigned count = counts[index];
+      if (width > MAX_WIDTH) width = MAX_WIDTH - 4 * (index % 4);
+      if (count > MAX_PARTICLES) count = MAX_PARTICLES - index;
+      directed_frame(width, 16 + 4 * index, count, index % 2 == 0);
+    end
+    directed_frame(MAX_WIDTH, MAX_HEIGHT, MAX_PARTICLES / 2 + 7, 1'b1);
+  endtask
+
+  // Hold reset for a few cycles and check that no port is ready meanwhile
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    stop_traffic = 1'b1;
     in_valid = 1'b0;
+    for (int port = 0; port < PORTS; port++) port_valid[port] = 1'b0;
     repeat (3) begin
       #1;
       if (in_ready || req_ready != '0) fail("ready during reset");
@@ -691,10 +871,66 @@ module apv_pstore_tb;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (desc[slot] != '0) fail($sformatf("slot %0d descriptor not cleared by reset", slot));
     end
+  endtask
+
+  // Reset while a side word is half full, and while a bin row is half written
+  task automatic reset_mid_word();
+    bit sent;
+    $display("reset in the middle of a side word");
+    make_frame(sent_frames, STYLE_FULL);
+    sent = 1'b0;
+    fork
+      begin
+        send_entries(0);
+        sent = 1'b1;
+      end
+      begin
+        while (!sent && !(u_dut.u_fill.store && u_dut.u_fill.count_r[4:0] == 5'd13
+                          && (u_dut.u_fill.count_r > 32 || MAX_PARTICLES <= 64))) begin
+          @(negedge clk);
+        end
+        if (sent) fail("frame ended before the middle of a side word");
+        else pulse_reset();
+      end
+    join
+    directed_frame(MAX_WIDTH - 8, MAX_HEIGHT / 2, 21, 1'b1);
+    directed_frame(MAX_WIDTH, MAX_HEIGHT / 2, 45, 1'b0);
+
+    $display("reset in the middle of a bin row of head words");
+    make_frame(sent_frames, STYLE_FULL);
+    sent = 1'b0;
+    fork
+      begin
+        send_entries(0);
+        sent = 1'b1;
+      end
+      begin
+        while (!sent && !(u_dut.u_fill.head_write && u_dut.u_fill.low_row_r > 0
+                          && (u_dut.u_fill.col_r == 1 || MAX_WIDTH <= 64))) begin
+          @(negedge clk);
+        end
+        if (sent) fail("frame ended before the middle of a bin row");
+        else pulse_reset();
+      end
+    join
+    directed_frame(MAX_WIDTH - 4, MAX_HEIGHT - 4, 9, 1'b1);
+  endtask
+
+  // Reset at a random point of a frame, then send and read in the first cycle after it
+  task automatic reset_mid_frame();
+    ps_rsp_t result;
+    make_frame(sent_frames, STYLE_RANDOM);
+    fork
+      send_entries(0);
+      begin
+        repeat ($urandom_range(entries.size() / 2 + 2, 2)) @(negedge clk);
+        pulse_reset();
+      end
+    join
 
     // An empty slot has no bins
     fork
-      access (0, PS_HEAD, 1, 0, result);
+      access (0, 1, '{op: PS_HEAD, addr: 0}, result);
       begin
         // A run end before any frame closed is empty
         exp_stops.push_back(-1);
@@ -721,12 +957,12 @@ module apv_pstore_tb;
     closed_frames = 0;
     walked_frames = 0;
     stop_traffic = 1'b0;
-    dropped_sets = 0;
     total_walked = 0;
+    blank_reads = 0;
+    close_reads = 0;
     stops_seen = 0;
     empty_stops_seen = 0;
     closes_at_stop = 0;
-    set_reads = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_entry = '0;
@@ -742,21 +978,25 @@ module apv_pstore_tb;
     rst_n = 1'b1;
 
     run_frames(FRAMES, seed % STYLES);
+    parallel_slots();
+    buffer_words();
+    reset_mid_word();
     $display("reset in mid-frame");
     reset_mid_frame();
     run_frames(SLOTS + 1, 0);
+    parallel_slots();
 
     for (int port = 0; port < PORTS; port++) begin
       $display("port %0d waited at most %0d cycles for a grant", port, max_wait[port]);
       if (max_wait[port] > PORTS - 1) fail($sformatf("port %0d starved", port));
     end
-    $display("%0d sets met a filling slot and were dropped", dropped_sets);
-    if (dropped_sets == 0) fail("no set met a filling slot");
-    $display("%0d run ends, %0d of them empty, %0d reads after a set", stops_seen,
-             empty_stops_seen, set_reads);
+    $display("%0d run ends, %0d of them empty, %0d blank reads of a filling slot", stops_seen,
+             empty_stops_seen, blank_reads);
     if (exp_stops.size() != 0) fail($sformatf("%0d run ends never came", exp_stops.size()));
     if (empty_stops_seen == 0 || stops_seen == empty_stops_seen) fail("run ends not covered");
-    if (set_reads == 0) fail("no read followed a set");
+    if (blank_reads == 0) fail("no read met a filling slot");
+    $display("%0d frames read in the cycle of their close pulse", close_reads);
+    if (close_reads == 0) fail("no read in a close cycle");
     $display("apv_pstore_tb: %0d frames walked, %0d checks, %0d errors", total_walked, checks,
              errors);
     if (errors == 0) $display("PASS apv_pstore_tb");

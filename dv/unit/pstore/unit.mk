@@ -1,24 +1,29 @@
 # Particle store unit testbench
 
 PSTORE_TB_DIR := $(BUILD)/unit/pstore
-PSTORE_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_sp.sv rtl/pstore/apv_pstore_arb.sv \
-	rtl/pstore/apv_pstore_fill.sv rtl/pstore/apv_pstore.sv dv/unit/pstore/apv_pstore_tb.sv
+PSTORE_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_pkg.sv rtl/common/apv_ram_sp.sv \
+	rtl/pstore/apv_pstore_pkg.sv rtl/pstore/apv_pstore_arb.sv rtl/pstore/apv_pstore_fill.sv rtl/pstore/apv_pstore.sv \
+	dv/unit/pstore/apv_pstore_tb.sv
 PSTORE_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module apv_pstore_tb --build-jobs $(JOBS)
 PSTORE_SEEDS ?= 1 2 3
 
-# Small and tiny stores cover many geometries quickly, the full size runs a few frames
-PSTORE_CONFIGS := small tiny full
+# Small and tiny stores cover many geometries quickly, the full size runs a few frames, and the
+# full size again on the macro models with one seed
+PSTORE_CONFIGS := small tiny full macros
 PSTORE_PARAMS_small := -GMAX_WIDTH=128 -GMAX_HEIGHT=128 -GMAX_PARTICLES=256 -GFRAMES=24
 PSTORE_PARAMS_tiny := -GMAX_WIDTH=64 -GMAX_HEIGHT=48 -GMAX_PARTICLES=32 -GFRAMES=16
 PSTORE_PARAMS_full := -GMAX_WIDTH=1280 -GMAX_HEIGHT=1024 -GMAX_PARTICLES=8192 -GFRAMES=7
+PSTORE_PARAMS_macros := $(PSTORE_PARAMS_full) +define+APV_SRAM_MACROS $(sort $(wildcard dv/sram/*.sv))
+PSTORE_SEEDS_macros := 1
 
 .PHONY: unit-pstore
 
 unit-pstore: $(foreach config,$(PSTORE_CONFIGS),$(PSTORE_TB_DIR)/$(config)/Vapv_pstore_tb)
 	@status=0; \
 	for config in $(PSTORE_CONFIGS); do \
-	  for seed in $(PSTORE_SEEDS); do \
+	  for seed in $$(if [ $$config = macros ]; then echo $(PSTORE_SEEDS_macros); \
+	                 else echo $(PSTORE_SEEDS); fi); do \
 	    log=$(PSTORE_TB_DIR)/$$config/seed_$$seed.log; \
 	    echo "unit-pstore: $$config store, seed $$seed"; \
 	    $(PSTORE_TB_DIR)/$$config/Vapv_pstore_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
@@ -31,7 +36,7 @@ unit-pstore: $(foreach config,$(PSTORE_CONFIGS),$(PSTORE_TB_DIR)/$(config)/Vapv_
 	done; \
 	exit $$status
 
-$(PSTORE_TB_DIR)/%/Vapv_pstore_tb: $(PSTORE_TB_FILES) dv/unit/pstore/unit.mk
+$(PSTORE_TB_DIR)/%/Vapv_pstore_tb: $(PSTORE_TB_FILES) $(wildcard dv/sram/*.sv) dv/unit/pstore/unit.mk
 	@mkdir -p $(PSTORE_TB_DIR)/$*
 	@echo "unit-pstore: verilator build, $* store"
 	$(VERILATOR) $(PSTORE_TB_FLAGS) $(PSTORE_PARAMS_$*) -Mdir $(PSTORE_TB_DIR)/$* \
