@@ -1,4 +1,4 @@
-// Track and birth search
+// Track search
 
 module apv_search
   import apv_pkg::*;
@@ -24,16 +24,13 @@ module apv_search
     output logic   o_claim_valid,
     input  logic   i_claim_ready,
     output claim_t o_claim,
-    output logic   o_birth_valid,
-    input  logic   i_birth_ready,
-    output birth_t o_birth,
 
     // Store ports, one per lane
-    output logic    [SEARCH_LANES-1:0] o_ps_req_valid,
-    input  logic    [SEARCH_LANES-1:0] i_ps_req_ready,
-    output ps_req_t [SEARCH_LANES-1:0] o_ps_req,
-    input  logic    [SEARCH_LANES-1:0] i_ps_rsp_valid,
-    input  ps_rsp_t [SEARCH_LANES-1:0] i_ps_rsp
+    output logic    [SEARCH_STORE_PORTS-1:0] o_ps_req_valid,
+    input  logic    [SEARCH_STORE_PORTS-1:0] i_ps_req_ready,
+    output ps_req_t [SEARCH_STORE_PORTS-1:0] o_ps_req,
+    input  logic    [SEARCH_STORE_PORTS-1:0] i_ps_rsp_valid,
+    input  ps_rsp_t [SEARCH_STORE_PORTS-1:0] i_ps_rsp
 );
 
   localparam int unsigned MAX_BINS_X = (MAX_WIDTH + 15) / 16;
@@ -41,55 +38,54 @@ module apv_search
   localparam int unsigned BINS_X_W = BINX_W + 1;
   localparam int unsigned BINS_Y_W = BINY_W + 1;
   localparam int unsigned JOBS_W = $clog2(SEARCH_LANES * (CONTEXTS + 3) + 4);
+  localparam int unsigned ROOT_W = (DIST_W + 1) / 2;
 
   // Derived radii and bin limits
-  logic                      primed_r;
-  logic   [      DIST_W-1:0] r1_sq_r;
-  logic   [      DIST_W-1:0] r2_sq_r;
-  logic   [BIRTH_DIST_W-1:0] rb_sq_r;
-  logic   [       DIM_W-1:0] width_r;
-  logic   [       DIM_W-1:0] height_r;
-  logic   [             2:0] max_cand_r;
-  logic   [CAND_COUNT_W-1:0] track_cap_r;
-  logic   [CAND_COUNT_W-1:0] track_cap;
-  logic   [      BINX_W-1:0] bins_x_last_r;
-  logic   [      BINY_W-1:0] bins_y_last_r;
-  logic   [    BINS_X_W-1:0] bins_x;
-  logic   [    BINS_Y_W-1:0] bins_y;
-  logic                      ctx_changed;
-  logic                      derived_ok;
-  logic   [             2:0] root_busy;
-  logic   [    DIST_W/2-1:0] radius1_root;
-  logic   [    DIST_W/2-1:0] radius2_root;
-  logic   [    RADIUS_W-1:0] radius_birth;
+  logic                                       primed_r;
+  logic    [      DIST_W-1:0]                 r1_sq_r;
+  logic    [      DIST_W-1:0]                 r2_sq_r;
+  logic    [      DIST_W-1:0]                 rb_sq_r;
+  logic    [       DIM_W-1:0]                 width_r;
+  logic    [       DIM_W-1:0]                 height_r;
+  logic    [             2:0]                 max_cand_r;
+  logic    [CAND_COUNT_W-1:0]                 track_cap_r;
+  logic    [CAND_COUNT_W-1:0]                 track_cap;
+  logic    [      BINX_W-1:0]                 bins_x_last_r;
+  logic    [      BINY_W-1:0]                 bins_y_last_r;
+  logic    [    BINS_X_W-1:0]                 bins_x;
+  logic    [    BINS_Y_W-1:0]                 bins_y;
+  logic                                       ctx_changed;
+  logic                                       derived_ok;
+  logic    [             4:0]                 root_busy;
+  logic    [  DIAGONAL_W-1:0]                 diagonal1_root;
+  logic    [  DIAGONAL_W-1:0]                 diagonal_near_root;
+  logic    [      ROOT_W-1:0]                 radius1_root;
+  logic    [      ROOT_W-1:0]                 radius2_root;
+  logic    [      ROOT_W-1:0]                 radius_near_root;
 
   // Lanes
-  logic   [SEARCH_LANES-1:0] lane_job_valid;
-  logic   [SEARCH_LANES-1:0] lane_job_ready;
-  logic   [SEARCH_LANES-1:0] lane_idle;
-  logic   [SEARCH_LANES-1:0] lane_claim_valid;
-  logic   [SEARCH_LANES-1:0] lane_claim_ready;
-  claim_t [SEARCH_LANES-1:0] lane_claim;
-  logic   [SEARCH_LANES-1:0] lane_birth_valid;
-  logic   [SEARCH_LANES-1:0] lane_birth_ready;
-  birth_t [SEARCH_LANES-1:0] lane_birth;
-  logic                      job_lane_r;
-  logic                      job_lane;
-  logic                      job_take;
+  logic    [SEARCH_LANES-1:0]                 lane_job_valid;
+  logic    [SEARCH_LANES-1:0]                 lane_job_ready;
+  logic    [SEARCH_LANES-1:0]                 lane_idle;
+  logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req_valid;
+  logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req_ready;
+  ps_req_t [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req;
+  logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_rsp_valid;
+  ps_rsp_t [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_rsp;
+  logic    [SEARCH_LANES-1:0]                 lane_claim_valid;
+  logic    [SEARCH_LANES-1:0]                 lane_claim_ready;
+  claim_t  [SEARCH_LANES-1:0]                 lane_claim;
+  logic                                       job_lane_r;
+  logic                                       job_lane;
+  logic                                       job_take;
 
-  // Outputs, each with a skid entry
-  logic                      claim_valid_r;
-  claim_t                    claim_r;
-  logic                      birth_valid_r;
-  birth_t                    birth_r;
-  logic                      claim_load;
-  logic                      birth_load;
-  logic                      claim_take;
-  logic                      birth_take;
-  logic                      claim_pick_valid;
-  logic                      claim_pick;
-  logic                      birth_pick_valid;
-  logic                      birth_pick;
+  // Output with a skid entry
+  logic                                       claim_valid_r;
+  claim_t                                     claim_r;
+  logic                                       claim_load;
+  logic                                       claim_take;
+  logic                                       claim_pick_valid;
+  logic                                       claim_pick;
 
   // Recompute the radii, bin limits and candidate cap whenever the context changes
   assign ctx_changed = !primed_r || (i_ctx.r1_sq != r1_sq_r) || (i_ctx.r2_sq != r2_sq_r)
@@ -119,14 +115,37 @@ module apv_search
   );
 
   apv_search_isqrt #(
-      .VALUE_W(BIRTH_DIST_W)
-  ) u_root_birth (
+      .VALUE_W(DIST_W)
+  ) u_root_near (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(ctx_changed),
       .i_value(i_ctx.rb_sq),
       .o_busy (root_busy[2]),
-      .o_root (radius_birth)
+      .o_root (radius_near_root)
+  );
+
+  // Bound the columns of rows away from the centre by sqrt(2 r^2)
+  apv_search_isqrt #(
+      .VALUE_W(DIST_W + 1)
+  ) u_diagonal1 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(ctx_changed),
+      .i_value({i_ctx.r1_sq, 1'b0}),
+      .o_busy (root_busy[3]),
+      .o_root (diagonal1_root)
+  );
+
+  apv_search_isqrt #(
+      .VALUE_W(DIST_W + 1)
+  ) u_diagonal_near (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(ctx_changed),
+      .i_value({i_ctx.rb_sq, 1'b0}),
+      .o_busy (root_busy[4]),
+      .o_root (diagonal_near_root)
   );
 
   // Count bins across and down, within the largest frame
@@ -151,8 +170,8 @@ module apv_search
   always_comb begin
     if (i_ctx.max_cand == 3'd0) begin
       track_cap = CAND_COUNT_W'(1);
-    end else if (i_ctx.max_cand > 3'(CAND_N)) begin
-      track_cap = CAND_COUNT_W'(CAND_N);
+    end else if (i_ctx.max_cand > 3'(TRACK_CANDS)) begin
+      track_cap = CAND_COUNT_W'(TRACK_CANDS);
     end else begin
       track_cap = CAND_COUNT_W'(i_ctx.max_cand);
     end
@@ -206,40 +225,50 @@ module apv_search
     end
   end
 
+  // Number the store ports by frame, then lane: the frame-(k+1) ports come first
+  for (genvar lane = 0; lane < SEARCH_LANES; lane++) begin : g_port_map
+    for (genvar port = 0; port < LANE_PORTS; port++) begin : g_port
+      assign o_ps_req_valid[port*SEARCH_LANES+lane] = lane_req_valid[lane][port];
+      assign o_ps_req[port*SEARCH_LANES+lane]       = lane_req[lane][port];
+      assign lane_req_ready[lane][port]             = i_ps_req_ready[port*SEARCH_LANES+lane];
+      assign lane_rsp_valid[lane][port]             = i_ps_rsp_valid[port*SEARCH_LANES+lane];
+      assign lane_rsp[lane][port]                   = i_ps_rsp[port*SEARCH_LANES+lane];
+    end
+  end
+
   for (genvar lane = 0; lane < SEARCH_LANES; lane++) begin : g_lane
     apv_search_lane #(
         .CONTEXTS(CONTEXTS)
     ) u_lane (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_ctx         (i_ctx),
-        .i_radius1     (RADIUS_W'(radius1_root)),
-        .i_radius2     (RADIUS_W'(radius2_root)),
-        .i_radius_birth(radius_birth),
-        .i_bins_x_last (bins_x_last_r),
-        .i_bins_y_last (bins_y_last_r),
-        .i_track_cap   (track_cap_r),
-        .i_abort       (i_abort),
-        .o_idle        (lane_idle[lane]),
-        .i_job_valid   (lane_job_valid[lane]),
-        .o_job_ready   (lane_job_ready[lane]),
-        .i_job         (i_job),
-        .o_claim_valid (lane_claim_valid[lane]),
-        .i_claim_ready (lane_claim_ready[lane]),
-        .o_claim       (lane_claim[lane]),
-        .o_birth_valid (lane_birth_valid[lane]),
-        .i_birth_ready (lane_birth_ready[lane]),
-        .o_birth       (lane_birth[lane]),
-        .o_ps_req_valid(o_ps_req_valid[lane]),
-        .i_ps_req_ready(i_ps_req_ready[lane]),
-        .o_ps_req      (o_ps_req[lane]),
-        .i_ps_rsp_valid(i_ps_rsp_valid[lane]),
-        .i_ps_rsp      (i_ps_rsp[lane])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_ctx          (i_ctx),
+        .i_radius1      (RADIUS_W'(radius1_root)),
+        .i_radius2      (RADIUS_W'(radius2_root)),
+        .i_radius_near  (RADIUS_W'(radius_near_root)),
+        .i_diagonal1    (diagonal1_root),
+        .i_diagonal_near(diagonal_near_root),
+        .i_bins_x_last  (bins_x_last_r),
+        .i_bins_y_last  (bins_y_last_r),
+        .i_track_cap    (track_cap_r),
+        .i_abort        (i_abort),
+        .o_idle         (lane_idle[lane]),
+        .i_job_valid    (lane_job_valid[lane]),
+        .o_job_ready    (lane_job_ready[lane]),
+        .i_job          (i_job),
+        .o_claim_valid  (lane_claim_valid[lane]),
+        .i_claim_ready  (lane_claim_ready[lane]),
+        .o_claim        (lane_claim[lane]),
+        .o_ps_req_valid (lane_req_valid[lane]),
+        .i_ps_req_ready (lane_req_ready[lane]),
+        .o_ps_req       (lane_req[lane]),
+        .i_ps_rsp_valid (lane_rsp_valid[lane]),
+        .i_ps_rsp       (lane_rsp[lane])
     );
   end
 
-  // Merge the lanes into one claim and one birth stream. The lanes see only the skid flags,
-  // never the downstream readies, so those readies end at the output registers.
+  // Merge the lanes into one claim stream. The lanes see only the skid flag, never the
+  // downstream ready, so that ready ends at the output registers.
   apv_search_arb #(
       .N(SEARCH_LANES)
   ) u_claim_arb (
@@ -251,25 +280,11 @@ module apv_search
       .o_index  (claim_pick)
   );
 
-  apv_search_arb #(
-      .N(SEARCH_LANES)
-  ) u_birth_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(lane_birth_valid),
-      .i_advance(birth_load),
-      .o_valid  (birth_pick_valid),
-      .o_index  (birth_pick)
-  );
-
   assign claim_take = claim_load && claim_pick_valid && !i_abort;
-  assign birth_take = birth_load && birth_pick_valid && !i_abort;
 
   always_comb begin
     lane_claim_ready             = '0;
     lane_claim_ready[claim_pick] = claim_take;
-    lane_birth_ready             = '0;
-    lane_birth_ready[birth_pick] = birth_take;
   end
 
   apv_skid #(
@@ -286,47 +301,28 @@ module apv_search
       .i_ready(i_claim_ready)
   );
 
-  apv_skid #(
-      .WIDTH($bits(birth_t))
-  ) u_birth_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_abort),
-      .o_room (birth_load),
-      .i_take (birth_take),
-      .i_data (lane_birth[birth_pick]),
-      .o_valid(birth_valid_r),
-      .o_data (birth_r),
-      .i_ready(i_birth_ready)
-  );
-
   // Hold results back in the abort cycle to avoid completing an aborted job
   assign o_claim_valid = claim_valid_r && !i_abort;
   assign o_claim       = claim_r;
-  assign o_birth_valid = birth_valid_r && !i_abort;
-  assign o_birth       = birth_r;
-  assign o_idle        = (&lane_idle) && !claim_valid_r && !birth_valid_r;
+  assign o_idle        = (&lane_idle) && !claim_valid_r;
 
 `ifndef SYNTHESIS
   logic [JOBS_W-1:0] jobs_r;
   logic              claim_done;
-  logic              birth_done;
 
   assign claim_done = o_claim_valid && i_claim_ready;
-  assign birth_done = o_birth_valid && i_birth_ready;
 
   // Count jobs between acceptance and their one result
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       jobs_r <= '0;
     end else begin
-      jobs_r <= jobs_r + JOBS_W'(job_take) - JOBS_W'(claim_done) - JOBS_W'(birth_done);
+      jobs_r <= jobs_r + JOBS_W'(job_take) - JOBS_W'(claim_done);
     end
   end
 
   a_result_has_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      jobs_r >= JOBS_W'(claim_done) + JOBS_W'(birth_done))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) jobs_r >= JOBS_W'(claim_done))
   else $error("apv_search result without an outstanding job");
 
   a_jobs_bounded :
@@ -344,13 +340,6 @@ module apv_search
       o_claim
   ))
   else $error("apv_search claim changed under back-pressure");
-
-  a_birth_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_birth_valid && !i_birth_ready |=> o_birth_valid && $stable(
-      o_birth
-  ))
-  else $error("apv_search birth changed under back-pressure");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)

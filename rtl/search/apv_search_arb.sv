@@ -14,23 +14,34 @@ module apv_search_arb #(
 
   logic [INDEX_W-1:0] pointer_r;
   logic [INDEX_W-1:0] pointer_nxt;
+  logic [      N-1:0] at_or_after;
+  logic [      N-1:0] upper;
+  logic [      N-1:0] pool;
+  logic [      N-1:0] grant;
 
-  // Pick the first request at or after the pointer
+  // Keep the requests at or after the pointer, or all of them when none is
   always_comb begin
-    logic [INDEX_W:0] candidate;
-    o_valid = 1'b0;
+    for (int bit_index = 0; bit_index < N; bit_index++) begin
+      at_or_after[bit_index] = (INDEX_W'(bit_index) >= pointer_r);
+    end
+  end
+
+  assign upper = i_request & at_or_after;
+  assign pool  = (upper != '0) ? upper : i_request;
+
+  // Take the lowest request of the pool, then encode it with an OR tree
+  assign grant = pool & (~pool + 1'b1);
+
+  always_comb begin
     o_index = '0;
-    for (int step = N - 1; step >= 0; step--) begin
-      candidate = {1'b0, pointer_r} + (INDEX_W + 1)'(step);
-      if (candidate >= (INDEX_W + 1)'(N)) begin
-        candidate = candidate - (INDEX_W + 1)'(N);
-      end
-      if (i_request[candidate[INDEX_W-1:0]]) begin
-        o_valid = 1'b1;
-        o_index = candidate[INDEX_W-1:0];
+    for (int bit_index = 0; bit_index < N; bit_index++) begin
+      if (grant[bit_index]) begin
+        o_index = o_index | INDEX_W'(bit_index);
       end
     end
   end
+
+  assign o_valid = (i_request != '0);
 
   // Move past the granted request
   always_comb begin
@@ -56,6 +67,10 @@ module apv_search_arb #(
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_request[o_index])
   else $error("apv_search_arb grant without request");
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant))
+  else $error("apv_search_arb more than one request granted");
 `endif
 
 endmodule

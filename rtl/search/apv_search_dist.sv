@@ -11,15 +11,18 @@ module apv_search_dist
     input  logic                           i_flush,
     input  logic        [      DIST_W-1:0] i_r1_sq,
     input  logic        [      DIST_W-1:0] i_r2_sq,
-    input  logic        [BIRTH_DIST_W-1:0] i_rb_sq,
+    input  logic        [      DIST_W-1:0] i_rb_sq,
     input  logic        [CAND_COUNT_W-1:0] i_track_cap,
     input  logic                           i_valid,
     input  sample_t                        i_sample,
+    input  logic        [       POS_W-1:0] i_x,
+    input  logic        [       POS_W-1:0] i_y,
     input  logic signed [         Q_W-1:0] i_qx,
     input  logic signed [         Q_W-1:0] i_qy,
     output logic                           o_ahead_valid,
     output logic        [       CTX_W-1:0] o_ahead_ctx,
     output logic        [  CAND_SEL_W-1:0] o_ahead_sel,
+    output logic        [ TRACK_SEL_W-1:0] o_ahead_slot,
     input  keys_t                          i_keys,
     output logic                           o_update_valid,
     output update_t                        o_update,
@@ -30,16 +33,20 @@ module apv_search_dist
   localparam int unsigned STAGES = 6;
   localparam int unsigned SUM_STAGE = 4;
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
-  localparam int unsigned ORDER_W = BIRTH_DIST_W + PART_W;
+  localparam int unsigned NEAR_W = DIST_W + PART_W;
   localparam logic [DELTA_W-1:0] DELTA_MAX = '1;
 
   logic    [STAGES-1:0] valid_r;
   sample_t [STAGES-1:0] sample_r;
 
+  logic [POS_W-1:0] x_r;
+  logic [POS_W-1:0] y_r;
   logic signed [Q_W-1:0] qx_r;
   logic signed [Q_W-1:0] qy_r;
   logic signed [Q_W-1:0] dx_r;
   logic signed [Q_W-1:0] dy_r;
+  logic [SUM_STAGE-2:0][OFFSET_W-1:0] offset_x_r;
+  logic [SUM_STAGE-2:0][OFFSET_W-1:0] offset_y_r;
   logic [DELTA_W-1:0] abs_x_r;
   logic [DELTA_W-1:0] abs_y_r;
   logic [SQUARE_W-1:0] square_x_r;
@@ -75,10 +82,14 @@ module apv_search_dist
 
   // Capture centre, subtract, fold, square and sum
   always_ff @(posedge i_clk) begin
+    x_r        <= i_x;
+    y_r        <= i_y;
     qx_r       <= i_qx;
     qy_r       <= i_qy;
-    dx_r       <= $signed({{(Q_W - POS_W) {1'b0}}, sample_r[0].x}) - qx_r;
-    dy_r       <= $signed({{(Q_W - POS_W) {1'b0}}, sample_r[0].y}) - qy_r;
+    dx_r       <= $signed({{(Q_W - POS_W) {1'b0}}, x_r}) - qx_r;
+    dy_r       <= $signed({{(Q_W - POS_W) {1'b0}}, y_r}) - qy_r;
+    offset_x_r <= {offset_x_r[SUM_STAGE-3:0], OFFSET_W'(dx_r)};
+    offset_y_r <= {offset_y_r[SUM_STAGE-3:0], OFFSET_W'(dy_r)};
     abs_x_r    <= clamp_abs(dx_r);
     abs_y_r    <= clamp_abs(dy_r);
     square_x_r <= abs_x_r * abs_x_r;
@@ -90,43 +101,41 @@ module apv_search_dist
   assign o_ahead_valid = valid_r[SUM_STAGE-1];
   assign o_ahead_ctx   = sample_r[SUM_STAGE-1].ctx;
   assign o_ahead_sel   = sample_r[SUM_STAGE-1].sel;
+  assign o_ahead_slot  = sample_r[SUM_STAGE-1].slot;
 
-  // Decide where a candidate goes in the sorted list, or whether it improves a cost
+  // Decide where a candidate goes in the sorted list, or whether it meets a continuation
   always_comb begin
     sample_t                    summed;
-    logic    [BIRTH_DIST_W-1:0] limit;
+    logic    [      DIST_W-1:0] limit;
     logic    [CAND_COUNT_W-1:0] cap;
-    logic    [     ORDER_W-1:0] order;
+    logic    [      NEAR_W-1:0] order;
     logic    [CAND_COUNT_W-1:0] position;
     logic                       in_range;
+    logic                       in_r2;
     summed                    = sample_r[SUM_STAGE];
     update_nxt                = '0;
     update_nxt.ctx            = summed.ctx;
     update_nxt.sel            = summed.sel;
-    update_nxt.fresh.distance = dist2_r[BIRTH_DIST_W-1:0];
+    update_nxt.slot           = summed.slot;
+    update_nxt.fresh.distance = dist2_r[DIST_W-1:0];
     update_nxt.fresh.index    = summed.index;
-    update_nxt.fresh.x        = summed.x;
-    update_nxt.fresh.y        = summed.y;
-    update_nxt.fresh.amp      = summed.amp;
-    update_nxt.fresh.sat      = summed.sat;
-    update_nxt.fresh.fallback = summed.fallback;
+    update_nxt.fresh.dx       = offset_x_r[SUM_STAGE-2];
+    update_nxt.fresh.dy       = offset_y_r[SUM_STAGE-2];
     update_nxt.cost           = dist2_r[DIST_W-1:0];
-    if (summed.kind == JOB_TRACK) begin
-      limit = BIRTH_DIST_W'(i_r1_sq);
+    if (summed.kind == JOB_ESTABLISHED) begin
+      limit = i_r1_sq;
       cap   = i_track_cap;
     end else begin
       limit = i_rb_sq;
       cap   = CAND_COUNT_W'(CAND_N);
     end
     in_range = (dist2_r <= DIST2_W'(limit));
-    order    = {dist2_r[BIRTH_DIST_W-1:0], summed.index};
-    if (i_keys.floor_valid && order <= {i_keys.floor_dist, i_keys.floor_index}) begin
-      in_range = 1'b0;
-    end
+    in_r2    = (dist2_r <= DIST2_W'(i_r2_sq));
+    order    = {dist2_r[DIST_W-1:0], summed.index};
     position = CAND_COUNT_W'(CAND_N);
     for (int slot = CAND_N - 1; slot >= 0; slot--) begin
-      if (CAND_COUNT_W'(slot) >= i_keys.count
-          || order < {i_keys.distance[slot], i_keys.index[slot]}) begin
+      if (CAND_COUNT_W'(slot) >= i_keys.count || order < {i_keys.distance[slot], i_keys.index[slot]})
+      begin
         position = CAND_COUNT_W'(slot);
       end
     end
@@ -135,8 +144,7 @@ module apv_search_dist
     if (summed.phase == PHASE_COLLECT) begin
       update_nxt.insert = in_range && (position < cap);
     end else begin
-      update_nxt.match = (dist2_r <= DIST2_W'(i_r2_sq))
-                      && (!i_keys.matched || dist2_r[DIST_W-1:0] < i_keys.cost);
+      update_nxt.match = in_r2 && (!i_keys.matched || dist2_r[DIST_W-1:0] < i_keys.cost);
     end
   end
 

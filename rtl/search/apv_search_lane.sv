@@ -13,12 +13,15 @@ module apv_search_lane
     input  link_ctx_t                    i_ctx,
     input  logic      [    RADIUS_W-1:0] i_radius1,
     input  logic      [    RADIUS_W-1:0] i_radius2,
-    input  logic      [    RADIUS_W-1:0] i_radius_birth,
+    input  logic      [    RADIUS_W-1:0] i_radius_near,
+    input  logic      [  DIAGONAL_W-1:0] i_diagonal1,
+    input  logic      [  DIAGONAL_W-1:0] i_diagonal_near,
     input  logic      [      BINX_W-1:0] i_bins_x_last,
     input  logic      [      BINY_W-1:0] i_bins_y_last,
     input  logic      [CAND_COUNT_W-1:0] i_track_cap,
     input  logic                         i_abort,
     output logic                         o_idle,
+
 
     // Jobs
     input  logic i_job_valid,
@@ -29,93 +32,124 @@ module apv_search_lane
     output logic   o_claim_valid,
     input  logic   i_claim_ready,
     output claim_t o_claim,
-    output logic   o_birth_valid,
-    input  logic   i_birth_ready,
-    output birth_t o_birth,
 
-    // Store port
-    output logic    o_ps_req_valid,
-    input  logic    i_ps_req_ready,
-    output ps_req_t o_ps_req,
-    input  logic    i_ps_rsp_valid,
-    input  ps_rsp_t i_ps_rsp
+    // Store ports, one for frame k+1 and one for frame k+2
+    output logic    [LANE_PORTS-1:0] o_ps_req_valid,
+    input  logic    [LANE_PORTS-1:0] i_ps_req_ready,
+    output ps_req_t [LANE_PORTS-1:0] o_ps_req,
+    input  logic    [LANE_PORTS-1:0] i_ps_rsp_valid,
+    input  ps_rsp_t [LANE_PORTS-1:0] i_ps_rsp
 );
 
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
-  ctx_t                              ctx_r           [CONTEXTS];
-  ctx_t                              ctx_nxt         [CONTEXTS];
-  pending_t    [PS_READ_LATENCY-1:0] pending_r;
-  pending_t    [PS_READ_LATENCY-1:0] pending_nxt;
+  localparam int unsigned RESERVE_W = $clog2(RECORD_QUEUE_DEPTH + 1);
 
-  // Arbitration
-  logic        [       CONTEXTS-1:0] free_mask;
-  logic        [       CONTEXTS-1:0] issue_request;
-  logic        [       CONTEXTS-1:0] compute_request;
-  logic        [       CONTEXTS-1:0] finish_request;
-  logic                              free_valid;
-  logic        [        INDEX_W-1:0] free_index;
-  logic                              issue_valid;
-  logic        [        INDEX_W-1:0] issue_index;
-  logic                              compute_valid;
-  logic        [        INDEX_W-1:0] compute_index;
-  logic        [       CONTEXTS-1:0] compute_open;
-  logic                              pick_valid;
-  logic        [        INDEX_W-1:0] pick_index;
-  logic                              pick_valid_r;
-  logic        [        INDEX_W-1:0] pick_index_r;
-  ctx_t                              pick_ctx_r;
-  logic                              finish_valid;
-  logic        [        INDEX_W-1:0] finish_index;
-  logic                              issue_take;
-  ps_req_t                           request;
-  logic                              request_valid_r;
-  ps_req_t                           request_r;
-  logic        [          CTX_W-1:0] request_ctx_r;
-  logic                              request_room;
-  logic                              request_sent;
-  logic                              finish_take;
-  logic                              accept;
-  logic                              pending_any;
+  // Walk state and candidate lists, packed so that synthesis keeps them in flops rather than
+  // inferring memories wider than the flow takes
+  walk_t       [   CONTEXTS-1:0]                                  walk_r;
+  walk_t       [   CONTEXTS-1:0]                                  walk_nxt;
+  cand_t       [   CONTEXTS-1:0][         CAND_N-1:0]             cand_r;
+  logic        [   CONTEXTS-1:0][         CAND_N-1:0]             matched_r;
+  logic        [   CONTEXTS-1:0][    TRACK_CANDS-1:0][DIST_W-1:0] cost_r;
 
-  // Responses and distances
-  pending_t                          response;
-  logic        [        INDEX_W-1:0] response_index;
-  logic                              response_live;
-  logic                              sample_valid;
-  sample_t                           sample;
-  logic signed [            Q_W-1:0] sample_qx;
-  logic signed [            Q_W-1:0] sample_qy;
-  logic                              update_valid;
-  update_t                           update;
-  logic        [       CONTEXTS-1:0] busy;
-  logic                              ahead_valid;
-  logic        [          CTX_W-1:0] ahead_ctx;
-  logic        [     CAND_SEL_W-1:0] ahead_sel;
-  logic        [        INDEX_W-1:0] ahead_index;
-  keys_t                             dist_keys_r;
+  // Contexts by what they wait for
+  logic        [   CONTEXTS-1:0]                                  free_mask;
+  logic        [   CONTEXTS-1:0]                                  compute_request;
+  logic        [   CONTEXTS-1:0]                                  finish_request;
+  logic                                                           free_valid;
+  logic        [    INDEX_W-1:0]                                  free_index;
+  logic                                                           accept;
+
+  // Store requests, one issue arbiter and one request register per port
+  logic        [ LANE_PORTS-1:0][       CONTEXTS-1:0]             issue_request;
+  logic        [ LANE_PORTS-1:0]                                  issue_valid;
+  logic        [ LANE_PORTS-1:0][        INDEX_W-1:0]             issue_index;
+  logic        [ LANE_PORTS-1:0]                                  issue_take;
+  logic        [ LANE_PORTS-1:0]                                  issue_record;
+  ps_req_t     [ LANE_PORTS-1:0]                                  request;
+  logic        [ LANE_PORTS-1:0]                                  request_valid_r;
+  ps_req_t     [ LANE_PORTS-1:0]                                  request_r;
+  logic        [ LANE_PORTS-1:0][          CTX_W-1:0]             request_ctx_r;
+  logic        [ LANE_PORTS-1:0]                                  request_room;
+  logic        [ LANE_PORTS-1:0]                                  request_sent;
+  logic        [  RESERVE_W-1:0]                                  reserved_r;
+  logic        [  RESERVE_W-1:0]                                  reserved_nxt;
+  logic                                                           record_room;
+
+  // Responses
+  pending_t    [ LANE_PORTS-1:0][PS_READ_LATENCY-1:0]             pending_r;
+  pending_t    [ LANE_PORTS-1:0][PS_READ_LATENCY-1:0]             pending_nxt;
+  pending_t    [ LANE_PORTS-1:0]                                  response;
+  logic        [ LANE_PORTS-1:0][        INDEX_W-1:0]             response_index;
+  logic        [ LANE_PORTS-1:0]                                  response_live;
+  ps_op_e      [ LANE_PORTS-1:0]                                  response_op;
+  logic                                                           pending_any;
+
+  // Arithmetic steps
+  logic                                                           compute_valid;
+  logic        [   CONTEXTS-1:0]                                  compute_open;
+  logic                                                           pick_valid;
+  logic        [    INDEX_W-1:0]                                  pick_index;
+  logic                                                           pick_valid_r;
+  logic        [    INDEX_W-1:0]                                  pick_index_r;
+  walk_t                                                          pick_walk_r;
+  logic signed [   OFFSET_W-1:0]                                  pick_x_r;
+  logic signed [   OFFSET_W-1:0]                                  pick_y_r;
+  logic                                                           pick_met_r;
+  logic                                                           finish_valid;
+  logic        [    INDEX_W-1:0]                                  finish_index;
+  logic                                                           finish_take;
+
+  // Records and distances
+  logic        [ LANE_PORTS-1:0]                                  record_push;
+  record_t     [ LANE_PORTS-1:0]                                  record;
+  logic                                                           queue_valid;
+  record_t                                                        queue_head;
+  logic        [    INDEX_W-1:0]                                  queue_index;
+  logic                                                           queue_pop;
+  logic        [   CONTEXTS-1:0]                                  queue_busy;
+  logic                                                           sample_valid;
+  sample_t                                                        sample;
+  logic signed [        Q_W-1:0]                                  sample_qx;
+  logic signed [        Q_W-1:0]                                  sample_qy;
+  logic                                                           sample_hazard;
+  logic                                                           update_valid;
+  update_t                                                        update;
+  logic        [    INDEX_W-1:0]                                  update_index;
+  logic        [   CONTEXTS-1:0]                                  dist_busy;
+  logic        [   CONTEXTS-1:0]                                  busy;
+  logic        [            2:1][            CTX_W:0]             recent;
+  logic                                                           ahead_valid;
+  logic        [      CTX_W-1:0]                                  ahead_ctx;
+  logic        [ CAND_SEL_W-1:0]                                  ahead_sel;
+  logic        [TRACK_SEL_W-1:0]                                  ahead_slot;
+  logic        [    INDEX_W-1:0]                                  ahead_index;
+  keys_t                                                          dist_keys_r;
 
   // Frame number, geometry and max_cand are used above the lanes
-  logic                              unused_ctx;
+  logic                                                           unused_ctx;
 
   // Ranking
-  logic                              rank_ready;
-  result_t                           result;
-  logic                              rank_empty;
+  logic                                                           rank_ready;
+  result_t                                                        result;
+  logic                                                           rank_empty;
 
   assign unused_ctx = ^i_ctx;
 
   // Find free, requesting, computing and finished contexts
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      free_mask[c] = (ctx_r[c].state == CTX_FREE);
-      issue_request[c]   = (ctx_r[c].state == CTX_HEAD) || (ctx_r[c].state == CTX_REC)
-                        || (ctx_r[c].state == CTX_LINK);
-      compute_request[c] = (ctx_r[c].state == CTX_SETUP) || (ctx_r[c].state == CTX_BOX)
-                        || (ctx_r[c].state == CTX_CAND) || (ctx_r[c].state == CTX_CAND_ADD)
-                        || (ctx_r[c].state == CTX_NEXT)
-                        || ((ctx_r[c].state == CTX_DRAIN) && !busy[c]);
-      finish_request[c] = (ctx_r[c].state == CTX_FINISH);
+      free_mask[c] = (walk_r[c].state == CTX_FREE);
+      compute_request[c] = (walk_r[c].state == CTX_SETUP) || (walk_r[c].state == CTX_BOX)
+                        || (walk_r[c].state == CTX_CAND) || (walk_r[c].state == CTX_CAND_ADD)
+                        || (walk_r[c].state == CTX_ROW)
+                        || ((walk_r[c].state == CTX_DRAIN) && !busy[c]);
+      finish_request[c] = (walk_r[c].state == CTX_FINISH);
+      for (int port = 0; port < LANE_PORTS; port++) begin
+        issue_request[port][c] = (walk_r[c].frame == walk_frame_e'(port))
+            && ((walk_r[c].state == CTX_HEAD) || ((walk_r[c].state == CTX_REC) && record_room));
+      end
     end
   end
 
@@ -134,16 +168,172 @@ module apv_search_lane
   assign o_job_ready = free_valid;
   assign accept      = i_job_valid && free_valid;
 
-  apv_search_arb #(
-      .N(CONTEXTS)
-  ) u_issue_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_request(issue_request),
-      .i_advance(issue_take),
-      .o_valid  (issue_valid),
-      .o_index  (issue_index)
+  // Reserve a queue place for every record read, so that two ports can never overfill it
+  always_comb begin
+    reserved_nxt = reserved_r - RESERVE_W'(queue_pop);
+    for (int port = 0; port < LANE_PORTS; port++) begin
+      reserved_nxt = reserved_nxt + RESERVE_W'(issue_take[port] && issue_record[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      reserved_r <= '0;
+    end else begin
+      reserved_r <= reserved_nxt;
+    end
+  end
+
+  assign record_room = (reserved_r <= RESERVE_W'(RECORD_QUEUE_DEPTH - LANE_PORTS));
+
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_port
+    apv_search_arb #(
+        .N(CONTEXTS)
+    ) u_issue_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_request(issue_request[port]),
+        .i_advance(issue_take[port]),
+        .o_valid  (issue_valid[port]),
+        .o_index  (issue_index[port])
+    );
+
+    assign issue_take[port]   = issue_valid[port] && request_room[port] && !i_abort;
+    assign issue_record[port] = (walk_r[issue_index[port]].state == CTX_REC);
+
+    // Form the store request of the granted context
+    always_comb begin
+      request[port]      = '0;
+      request[port].slot = (port == int'(WALK_K1)) ? i_ctx.slot_k1 : i_ctx.slot_k2;
+      if (issue_record[port]) begin
+        request[port].op   = PS_REC;
+        request[port].addr = walk_r[issue_index[port]].index;
+      end else begin
+        request[port].op   = PS_HEAD;
+        request[port].addr = {walk_r[issue_index[port]].by, walk_r[issue_index[port]].bx};
+      end
+    end
+
+    // Send the request from a register with a skid entry behind it. The issue arbiter sees
+    // only the skid flag, so the store's ready ends at these registers.
+    assign request_sent[port] = request_valid_r[port] && i_ps_req_ready[port];
+
+    apv_skid #(
+        .WIDTH($bits(ps_req_t) + CTX_W)
+    ) u_request_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_abort),
+        .o_room (request_room[port]),
+        .i_take (issue_take[port]),
+        .i_data ({request[port], CTX_W'(issue_index[port])}),
+        .o_valid(request_valid_r[port]),
+        .o_data ({request_r[port], request_ctx_r[port]}),
+        .i_ready(i_ps_req_ready[port])
+    );
+
+    assign o_ps_req_valid[port] = request_valid_r[port];
+    assign o_ps_req[port] = request_r[port];
+
+    // Track requests until their responses return
+    always_comb begin
+      for (int stage = PS_READ_LATENCY - 1; stage > 0; stage--) begin
+        pending_nxt[port][stage] = pending_r[port][stage-1];
+      end
+      pending_nxt[port][0] = '0;
+      if (request_sent[port]) begin
+        pending_nxt[port][0].valid = 1'b1;
+        pending_nxt[port][0].ctx   = request_ctx_r[port];
+        pending_nxt[port][0].op    = request_r[port].op;
+      end
+      if (i_abort) begin
+        for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
+          pending_nxt[port][stage].stale = pending_nxt[port][stage].valid;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pending_r[port] <= '0;
+      end else begin
+        pending_r[port] <= pending_nxt[port];
+      end
+    end
+
+    assign response[port]       = pending_r[port][PS_READ_LATENCY-1];
+    assign response_live[port]  = response[port].valid && !response[port].stale && !i_abort;
+    assign response_index[port] = response[port].ctx[INDEX_W-1:0];
+    assign response_op[port]    = response[port].op;
+
+    // Queue each record read for the distance pipeline, placed by the bin of its walk
+    assign record_push[port]    = response_live[port] && (response[port].op == PS_REC);
+
+    always_comb begin
+      record[port] = '0;
+      record[port].ctx = response[port].ctx;
+      record[port].index = walk_r[response_index[port]].index;
+      record[port].x = {walk_r[response_index[port]].bx, i_ps_rsp[port].rec.xoff};
+      record[port].y = {
+        {(POS_W - BINY_W - OFF_W) {1'b0}}, walk_r[response_index[port]].by, i_ps_rsp[port].rec.yoff
+      };
+    end
+  end
+
+  apv_search_queue #(
+      .DEPTH   (RECORD_QUEUE_DEPTH),
+      .CONTEXTS(CONTEXTS),
+      .PUSHES  (LANE_PORTS)
+  ) u_queue (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_abort),
+      .i_push  (record_push),
+      .i_record(record),
+      .o_valid (queue_valid),
+      .o_head  (queue_head),
+      .i_pop   (queue_pop),
+      .o_busy  (queue_busy)
   );
+
+  // Hold back a record whose context entered the pipeline in either of the last two cycles,
+  // because its list keys are read three stages ahead of the update they must see
+  always_comb begin
+    sample_hazard = 1'b0;
+    for (int age = 1; age <= 2; age++) begin
+      if (recent[age][CTX_W] && recent[age][CTX_W-1:0] == queue_head.ctx) begin
+        sample_hazard = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      recent <= '0;
+    end else begin
+      recent[1] <= {queue_pop, queue_head.ctx};
+      recent[2] <= recent[1];
+    end
+  end
+
+  assign queue_pop    = queue_valid && !sample_hazard && !i_abort;
+  assign queue_index  = queue_head.ctx[INDEX_W-1:0];
+  assign sample_valid = queue_pop;
+  assign busy         = dist_busy | queue_busy;
+
+  // Read the walk fields of the record's context, which hold still until its records are done
+  always_comb begin
+    sample = '0;
+    sample.ctx = queue_head.ctx;
+    sample.kind = walk_r[queue_index].kind;
+    sample.phase = walk_r[queue_index].phase;
+    sample.sel = walk_r[queue_index].sel;
+    sample.slot  = (walk_r[queue_index].kind == JOB_ESTABLISHED) ?
+        walk_r[queue_index].sel[TRACK_SEL_W-1:0] : walk_r[queue_index].kept[TRACK_SEL_W-1:0];
+    sample.index = queue_head.index;
+    sample_qx = walk_r[queue_index].qx;
+    sample_qy = walk_r[queue_index].qy;
+  end
 
   // Pick the next arithmetic step a cycle ahead to keep the arbiter out of the adder path
   always_comb begin
@@ -172,17 +362,19 @@ module apv_search_lane
     end
   end
 
-  // Copy the picked context into a register for the step to read. Nothing else writes a
-  // context while it waits for an arithmetic step.
+  // Copy the picked walk and its current near particle for the step to read. Nothing else
+  // writes these fields while the context waits for an arithmetic step.
   always_ff @(posedge i_clk) begin
     pick_index_r <= pick_index;
     if (pick_valid) begin
-      pick_ctx_r <= ctx_r[pick_index];
+      pick_walk_r <= walk_r[pick_index];
+      pick_x_r    <= cand_r[pick_index][walk_r[pick_index].sel].dx;
+      pick_y_r    <= cand_r[pick_index][walk_r[pick_index].sel].dy;
+      pick_met_r  <= matched_r[pick_index][walk_r[pick_index].sel];
     end
   end
 
   assign compute_valid = pick_valid_r && compute_request[pick_index_r];
-  assign compute_index = pick_index_r;
 
   apv_search_arb #(
       .N(CONTEXTS)
@@ -194,96 +386,6 @@ module apv_search_lane
       .o_valid  (finish_valid),
       .o_index  (finish_index)
   );
-
-  // Form the store request of the granted context
-  always_comb begin
-    request = '0;
-    unique case (ctx_r[issue_index].frame)
-      WALK_K:  request.slot = i_ctx.slot_k;
-      WALK_K1: request.slot = i_ctx.slot_k1;
-      default: request.slot = i_ctx.slot_k2;
-    endcase
-    if (ctx_r[issue_index].state == CTX_HEAD) begin
-      request.op   = PS_HEAD;
-      request.addr = {ctx_r[issue_index].by, ctx_r[issue_index].bx};
-    end else if (ctx_r[issue_index].state == CTX_REC) begin
-      request.op   = PS_REC;
-      request.addr = ctx_r[issue_index].index;
-    end else begin
-      request.op   = PS_LINKED;
-      request.slot = i_ctx.slot_k;
-      request.addr = ctx_r[issue_index].cand[ctx_r[issue_index].sel].index;
-    end
-  end
-
-  // Send the request from a register with a skid entry behind it. The issue arbiter sees only
-  // the skid flag, so the store's ready ends at these registers.
-  assign request_sent = request_valid_r && i_ps_req_ready;
-  assign issue_take   = issue_valid && request_room && !i_abort;
-
-  apv_skid #(
-      .WIDTH($bits(ps_req_t) + CTX_W)
-  ) u_request_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_abort),
-      .o_room (request_room),
-      .i_take (issue_take),
-      .i_data ({request, CTX_W'(issue_index)}),
-      .o_valid(request_valid_r),
-      .o_data ({request_r, request_ctx_r}),
-      .i_ready(i_ps_req_ready)
-  );
-
-  assign o_ps_req_valid = request_valid_r;
-  assign o_ps_req       = request_r;
-
-  // Track requests until their responses return
-  always_comb begin
-    pending_nxt = {pending_r[PS_READ_LATENCY-2:0], pending_t'('0)};
-    if (request_sent) begin
-      pending_nxt[0].valid = 1'b1;
-      pending_nxt[0].stale = i_abort;
-      pending_nxt[0].ctx   = request_ctx_r;
-      pending_nxt[0].op    = request_r.op;
-    end
-    if (i_abort) begin
-      for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
-        pending_nxt[stage].stale = pending_nxt[stage].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pending_r <= '0;
-    end else begin
-      pending_r <= pending_nxt;
-    end
-  end
-
-  assign response       = pending_r[PS_READ_LATENCY-1];
-  assign response_live  = response.valid && !response.stale && !i_abort;
-
-  // Send each record read to the distance pipeline
-  assign response_index = response.ctx[INDEX_W-1:0];
-
-  always_comb begin
-    sample_valid = response_live && (response.op == PS_REC);
-    sample = '0;
-    sample.ctx = response.ctx;
-    sample.kind = ctx_r[response_index].kind;
-    sample.phase = ctx_r[response_index].phase;
-    sample.sel = ctx_r[response_index].sel;
-    sample.index = ctx_r[response_index].index;
-    sample.x = {ctx_r[response_index].bx, i_ps_rsp.rec.xoff};
-    sample.y = {{(POS_W - BINY_W - OFF_W) {1'b0}}, ctx_r[response_index].by, i_ps_rsp.rec.yoff};
-    sample.amp = i_ps_rsp.rec.amp;
-    sample.sat = i_ps_rsp.rec.sat;
-    sample.fallback = i_ps_rsp.rec.fallback;
-    sample_qx = ctx_r[response_index].qx;
-    sample_qy = ctx_r[response_index].qy;
-  end
 
   apv_search_dist #(
       .CONTEXTS(CONTEXTS)
@@ -297,48 +399,94 @@ module apv_search_lane
       .i_track_cap   (i_track_cap),
       .i_valid       (sample_valid),
       .i_sample      (sample),
+      .i_x           (queue_head.x),
+      .i_y           (queue_head.y),
       .i_qx          (sample_qx),
       .i_qy          (sample_qy),
       .o_ahead_valid (ahead_valid),
       .o_ahead_ctx   (ahead_ctx),
       .o_ahead_sel   (ahead_sel),
+      .o_ahead_slot  (ahead_slot),
       .i_keys        (dist_keys_r),
       .o_update_valid(update_valid),
       .o_update      (update),
-      .o_busy        (busy)
+      .o_busy        (dist_busy)
   );
 
-  // Read the candidate keys of the next update from a register. A context issues at most one
-  // read every four cycles, so its keys cannot change between this capture and the update.
+  // Read the candidate keys of the next update from a register. The queue holds back a record
+  // whose context entered in the last two cycles, so its keys cannot change before the update.
   assign ahead_index = ahead_ctx[INDEX_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (ahead_valid) begin
-      dist_keys_r.count       <= ctx_r[ahead_index].count;
-      dist_keys_r.floor_valid <= ctx_r[ahead_index].floor_valid;
-      dist_keys_r.floor_dist  <= ctx_r[ahead_index].floor_dist;
-      dist_keys_r.floor_index <= ctx_r[ahead_index].floor_index;
+      dist_keys_r.count <= walk_r[ahead_index].count;
       for (int slot = 0; slot < CAND_N; slot++) begin
-        dist_keys_r.distance[slot] <= ctx_r[ahead_index].cand[slot].distance;
-        dist_keys_r.index[slot]    <= ctx_r[ahead_index].cand[slot].index;
+        dist_keys_r.distance[slot] <= cand_r[ahead_index][slot].distance;
+        dist_keys_r.index[slot]    <= cand_r[ahead_index][slot].index;
       end
-      dist_keys_r.matched <= ctx_r[ahead_index].cand[ahead_sel].matched;
-      dist_keys_r.cost    <= ctx_r[ahead_index].cand[ahead_sel].cost;
+      dist_keys_r.matched <= matched_r[ahead_index][ahead_sel];
+      dist_keys_r.cost    <= cost_r[ahead_index][ahead_slot];
     end
   end
 
-  // Hand the chosen finished context to ranking
+  // Insert a near particle in order, or keep a better continuation
+  assign update_index = update.ctx[INDEX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (update_valid && update.insert) begin
+      for (int slot = CAND_N - 1; slot >= 1; slot--) begin
+        if (slot > int'(update.position)) begin
+          cand_r[update_index][slot] <= cand_r[update_index][slot-1];
+        end
+      end
+      cand_r[update_index][update.position] <= update.fresh;
+    end
+    if (update_valid && update.match) begin
+      cost_r[update_index][update.slot] <= update.cost;
+    end
+  end
+
+  // Clear the continuation flags of a new job
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (accept && free_index == INDEX_W'(c)) begin
+        matched_r[c] <= '0;
+      end else if (update_valid && update.match && update_index == INDEX_W'(c)) begin
+        matched_r[c][update.sel] <= 1'b1;
+      end
+    end
+  end
+
+  // Hand the chosen finished context to ranking. A one-point job ranks its kept particles by
+  // their continuation misses, held in cost slot order.
   always_comb begin
     result       = '0;
-    result.kind  = ctx_r[finish_index].kind;
-    result.tag   = ctx_r[finish_index].tag;
-    result.track = ctx_r[finish_index].track;
-    result.round = ctx_r[finish_index].round;
-    result.rank  = ctx_r[finish_index].rank;
-    result.count = ctx_r[finish_index].count;
-    result.found = ctx_r[finish_index].found;
-    result.sel   = ctx_r[finish_index].sel;
-    result.cand  = ctx_r[finish_index].cand;
+    result.track = walk_r[finish_index].track;
+    result.round = walk_r[finish_index].round;
+    result.rank  = walk_r[finish_index].rank;
+    if (walk_r[finish_index].kind == JOB_ESTABLISHED) begin
+      result.count = TRACK_COUNT_W'(walk_r[finish_index].count);
+      for (int slot = 0; slot < TRACK_CANDS; slot++) begin
+        if (matched_r[finish_index][slot]) begin
+          result.order[slot] = {
+            2'b00, cost_r[finish_index][slot], cand_r[finish_index][slot].index
+          };
+        end else begin
+          result.order[slot] = {
+            2'b01, cand_r[finish_index][slot].distance, cand_r[finish_index][slot].index
+          };
+        end
+      end
+    end else begin
+      result.count = walk_r[finish_index].kept;
+      for (int slot = 0; slot < TRACK_CANDS; slot++) begin
+        result.order[slot] = {
+          2'b10,
+          cost_r[finish_index][slot],
+          cand_r[finish_index][walk_r[finish_index].kept_sel[slot]].index
+        };
+      end
+    end
   end
 
   assign finish_take = finish_valid && rank_ready;
@@ -353,9 +501,6 @@ module apv_search_lane
       .o_claim_valid(o_claim_valid),
       .i_claim_ready(i_claim_ready),
       .o_claim      (o_claim),
-      .o_birth_valid(o_birth_valid),
-      .i_birth_ready(i_birth_ready),
-      .o_birth      (o_birth),
       .o_empty      (rank_empty)
   );
 
@@ -364,13 +509,16 @@ module apv_search_lane
   ) u_step (
       .i_radius1      (i_radius1),
       .i_radius2      (i_radius2),
-      .i_radius_birth (i_radius_birth),
+      .i_radius_near  (i_radius_near),
+      .i_diagonal1    (i_diagonal1),
+      .i_diagonal_near(i_diagonal_near),
       .i_bins_x_last  (i_bins_x_last),
       .i_bins_y_last  (i_bins_y_last),
+      .i_track_cap    (i_track_cap),
       .i_empty_k1     (i_ctx.empty_k1),
       .i_empty_k2     (i_ctx.empty_k2),
       .i_abort        (i_abort),
-      .i_ctx_r        (ctx_r),
+      .i_walk_r       (walk_r),
       .i_accept       (accept),
       .i_accept_index (free_index),
       .i_job          (i_job),
@@ -378,24 +526,28 @@ module apv_search_lane
       .i_issue_index  (issue_index),
       .i_response_live(response_live),
       .i_response_ctx (response_index),
-      .i_response_op  (response.op),
+      .i_response_op  (response_op),
       .i_ps_rsp       (i_ps_rsp),
       .i_compute_valid(compute_valid),
-      .i_compute_index(compute_index),
-      .i_compute_ctx  (pick_ctx_r),
-      .i_update_valid (update_valid),
-      .i_update       (update),
+      .i_compute_index(pick_index_r),
+      .i_compute_walk (pick_walk_r),
+      .i_compute_x    (pick_x_r),
+      .i_compute_y    (pick_y_r),
+      .i_compute_met  (pick_met_r),
+      .i_update_valid (update_valid && update.insert),
+      .i_update_index (update_index),
+      .i_update_count (update.count),
       .i_finish_take  (finish_take),
       .i_finish_index (finish_index),
-      .o_ctx_nxt      (ctx_nxt)
+      .o_walk_nxt     (walk_nxt)
   );
 
-  // Reset only the context state, the other fields are written before use
+  // Reset only the walk state, the other fields are written before use
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      ctx_r[c] <= ctx_nxt[c];
+      walk_r[c] <= walk_nxt[c];
       if (!i_rst_n) begin
-        ctx_r[c].state <= CTX_FREE;
+        walk_r[c].state <= CTX_FREE;
       end
     end
   end
@@ -403,56 +555,75 @@ module apv_search_lane
   // Stay busy until stale responses have drained, because a new job must not meet them
   always_comb begin
     pending_any = 1'b0;
-    for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
-      pending_any = pending_any || pending_r[stage].valid;
+    for (int port = 0; port < LANE_PORTS; port++) begin
+      for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
+        pending_any = pending_any || pending_r[port][stage].valid;
+      end
     end
   end
 
-  assign o_idle = (&free_mask) && !request_valid_r && !pending_any && rank_empty;
+  assign o_idle = (&free_mask) && (request_valid_r == '0) && !pending_any && !queue_valid
+               && rank_empty;
 
 `ifndef SYNTHESIS
   logic [CONTEXTS-1:0] waiting;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      waiting[c] = (ctx_r[c].state == CTX_HEAD_WAIT) || (ctx_r[c].state == CTX_REC_WAIT)
-                || (ctx_r[c].state == CTX_LINK_WAIT);
+      waiting[c] = (walk_r[c].state == CTX_HEAD_WAIT) || (walk_r[c].state == CTX_REC_WAIT);
     end
   end
 
-  a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ps_rsp_valid == response.valid)
-  else $error("apv_search_lane store response without a request, or a request without one");
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_port_check
+    a_response_expected :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ps_rsp_valid[port] == response[port].valid)
+    else $error("apv_search_lane store response without a request, or a request without one");
 
-  a_response_owner_waits :
+    a_response_owner_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        response_live[port] |-> waiting[response_index[port]]
+        && walk_r[response_index[port]].frame == walk_frame_e'(port))
+    else $error("apv_search_lane response for a context that is not waiting on this port");
+
+    a_sender_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request_sent[port] && !i_abort |-> waiting[request_ctx_r[port][INDEX_W-1:0]])
+    else $error("apv_search_lane request sent for a context that is not waiting");
+
+    a_request_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ps_req_valid[port] && !i_ps_req_ready[port] && !i_abort |=> o_ps_req_valid[port]
+        && $stable(
+        o_ps_req[port]
+    ))
+    else $error("apv_search_lane store request changed before it was taken");
+
+    a_context_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) response[port].valid
+        |-> {1'b0, response[port].ctx} < (CTX_W + 1)'(CONTEXTS))
+    else $error("apv_search_lane response tag out of range");
+  end
+
+  a_two_responses_two_contexts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      response_live |-> waiting[response_index])
-  else $error("apv_search_lane response for a context that is not waiting");
+      response_live[0] && response_live[1] |-> response_index[0] != response_index[1])
+  else $error("apv_search_lane two responses for one context in a cycle");
 
-  a_sender_waits :
+  a_reserve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      request_sent && !i_abort |-> waiting[request_ctx_r[INDEX_W-1:0]])
-  else $error("apv_search_lane request sent for a context that is not waiting");
-
-  a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ps_req_valid && !i_ps_req_ready && !i_abort |=> o_ps_req_valid && $stable(
-      o_ps_req
-  ))
-  else $error("apv_search_lane store request changed before it was taken");
-
-  a_context_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response.valid
-      |-> {1'b0, response.ctx} < (CTX_W + 1)'(CONTEXTS))
-  else $error("apv_search_lane response tag out of range");
+      reserved_r <= RESERVE_W'(RECORD_QUEUE_DEPTH))
+  else $error("apv_search_lane more record reads reserved than queue places");
 
   a_job_lands_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> ctx_r[free_index].state == CTX_FREE)
+      accept |-> walk_r[free_index].state == CTX_FREE)
   else $error("apv_search_lane job written over a busy context");
 
+  // A row step reads and writes only walk fields, so it may overlap distances in flight
   a_compute_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) compute_valid |-> !busy[compute_index])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compute_valid && pick_walk_r.state != CTX_ROW |-> !busy[pick_index_r])
   else $error("apv_search_lane arithmetic step on a context with distances in flight");
 
   a_pick_still_waiting :
@@ -462,12 +633,39 @@ module apv_search_lane
 
   a_response_not_computed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      response_live && compute_valid |-> response_index != compute_index)
+      compute_valid |-> !(response_live[0] && response_index[0] == pick_index_r)
+      && !(response_live[1] && response_index[1] == pick_index_r))
   else $error("apv_search_lane response and arithmetic step on one context");
+
+  a_update_not_computed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid && compute_valid && pick_walk_r.state != CTX_ROW |-> update_index != pick_index_r)
+  else $error("apv_search_lane list update and arithmetic step on one context");
+
+  a_cost_on_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      update_valid && update.match && walk_r[update_index].kind == JOB_ESTABLISHED
+      |-> update.sel < CAND_SEL_W'(TRACK_CANDS))
+  else $error("apv_search_lane continuation cost beyond the track candidates");
+
+  a_row_near_centre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      compute_valid && pick_walk_r.state == CTX_ROW
+      |-> pick_walk_r.row >= -3'sd2 && pick_walk_r.row <= 3'sd2)
+  else $error("apv_search_lane row more than two bins from the centre row");
+
+  a_kept_below_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      finish_valid |-> CAND_COUNT_W'(walk_r[finish_index].kept) <= i_track_cap)
+  else $error("apv_search_lane more one-point candidates kept than max_cand");
 
   a_abort_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> &free_mask)
   else $error("apv_search_lane abort left a context busy");
+
+  a_contexts_fit :
+  assert property (@(posedge i_clk) CONTEXTS <= (1 << CTX_W))
+  else $error("apv_search_lane more contexts than the context tag holds");
 `endif
 
 endmodule

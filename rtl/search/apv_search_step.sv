@@ -7,84 +7,60 @@ module apv_search_step
     parameter int unsigned CONTEXTS = SEARCH_CONTEXTS,
     parameter int unsigned INDEX_W  = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
-    input logic [RADIUS_W-1:0] i_radius1,
-    input logic [RADIUS_W-1:0] i_radius2,
-    input logic [RADIUS_W-1:0] i_radius_birth,
-    input logic [  BINX_W-1:0] i_bins_x_last,
-    input logic [  BINY_W-1:0] i_bins_y_last,
-    input logic                i_empty_k1,
-    input logic                i_empty_k2,
-    input logic                i_abort,
-    input ctx_t                i_ctx_r       [CONTEXTS],
+    input logic  [    RADIUS_W-1:0] i_radius1,
+    input logic  [    RADIUS_W-1:0] i_radius2,
+    input logic  [    RADIUS_W-1:0] i_radius_near,
+    input logic  [  DIAGONAL_W-1:0] i_diagonal1,
+    input logic  [  DIAGONAL_W-1:0] i_diagonal_near,
+    input logic  [      BINX_W-1:0] i_bins_x_last,
+    input logic  [      BINY_W-1:0] i_bins_y_last,
+    input logic  [CAND_COUNT_W-1:0] i_track_cap,
+    input logic                     i_empty_k1,
+    input logic                     i_empty_k2,
+    input logic                     i_abort,
+    input walk_t [    CONTEXTS-1:0] i_walk_r,
 
     // New job
     input logic               i_accept,
     input logic [INDEX_W-1:0] i_accept_index,
     input job_t               i_job,
 
-    // Granted store request
-    input logic               i_issue_take,
-    input logic [INDEX_W-1:0] i_issue_index,
+    // Granted store requests, one per port
+    input logic [LANE_PORTS-1:0]              i_issue_take,
+    input logic [LANE_PORTS-1:0][INDEX_W-1:0] i_issue_index,
 
-    // Store response
-    input logic                  i_response_live,
-    input logic    [INDEX_W-1:0] i_response_ctx,
-    input ps_op_e                i_response_op,
-    input ps_rsp_t               i_ps_rsp,
+    // Store responses, one per port and never two for one context
+    input logic    [LANE_PORTS-1:0]              i_response_live,
+    input logic    [LANE_PORTS-1:0][INDEX_W-1:0] i_response_ctx,
+    input ps_op_e  [LANE_PORTS-1:0]              i_response_op,
+    input ps_rsp_t [LANE_PORTS-1:0]              i_ps_rsp,
 
-    // Shared arithmetic step
-    input logic               i_compute_valid,
-    input logic [INDEX_W-1:0] i_compute_index,
-    input ctx_t               i_compute_ctx,
+    // Shared arithmetic step on a copy of the picked context
+    input logic                       i_compute_valid,
+    input logic        [ INDEX_W-1:0] i_compute_index,
+    input walk_t                      i_compute_walk,
+    input logic signed [OFFSET_W-1:0] i_compute_x,
+    input logic signed [OFFSET_W-1:0] i_compute_y,
+    input logic                       i_compute_met,
 
-    // Candidate list change
-    input logic    i_update_valid,
-    input update_t i_update,
+    // Candidate list growth
+    input logic                    i_update_valid,
+    input logic [     INDEX_W-1:0] i_update_index,
+    input logic [CAND_COUNT_W-1:0] i_update_count,
 
     // Result taken by ranking
     input logic               i_finish_take,
     input logic [INDEX_W-1:0] i_finish_index,
 
-    output ctx_t o_ctx_nxt[CONTEXTS]
+    output walk_t [CONTEXTS-1:0] o_walk_nxt
 );
 
   localparam int unsigned BIN_PAD_X = BIN_COORD_W - BINX_W;
   localparam int unsigned BIN_PAD_Y = BIN_COORD_W - BINY_W;
 
-  logic unused_particle;
-
-  // Births find their particle by position and never use its index
-  assign unused_particle = ^i_job.particle;
-
-  // Give up on the current birth candidate and move to the next one
-  function automatic ctx_t next_candidate(input ctx_t owner);
-    ctx_t updated;
-    updated = owner;
-    if (CAND_COUNT_W'(owner.sel) + 1'b1 < owner.count) begin
-      updated.sel   = owner.sel + 1'b1;
-      updated.state = CTX_LINK;
-    end else if (owner.count == CAND_COUNT_W'(CAND_N)) begin
-      // Walk again for the orphans beyond the last one kept, because every kept one failed
-      updated.floor_valid = 1'b1;
-      updated.floor_dist  = owner.cand[CAND_N-1].distance;
-      updated.floor_index = owner.cand[CAND_N-1].index;
-      updated.count       = '0;
-      updated.sel         = '0;
-      updated.qx          = owner.base_x >>> 1;
-      updated.qy          = owner.base_y >>> 1;
-      updated.phase       = PHASE_COLLECT;
-      updated.frame       = WALK_K;
-      updated.state       = CTX_BOX;
-    end else begin
-      updated.found = 1'b0;
-      updated.state = CTX_FINISH;
-    end
-    return updated;
-  endfunction
-
   // Move to the next bin of the box, or end the walk
-  function automatic ctx_t advance_bin(input ctx_t owner);
-    ctx_t updated;
+  function automatic walk_t advance_bin(input walk_t owner);
+    walk_t updated;
     updated = owner;
     if (owner.bx != owner.bx_hi) begin
       updated.bx    = owner.bx + 1'b1;
@@ -92,18 +68,76 @@ module apv_search_step
     end else if (owner.by != owner.by_hi) begin
       updated.bx    = owner.bx_lo;
       updated.by    = owner.by + 1'b1;
-      updated.state = CTX_HEAD;
+      updated.row   = owner.row + 1'b1;
+      updated.state = (owner.phase == PHASE_COLLECT) ? CTX_ROW : CTX_HEAD;
     end else begin
       updated.state = CTX_DRAIN;
     end
     return updated;
   endfunction
 
+  // Half-width of a row whose nearest point is dy from the centre. A point within r of the
+  // centre has dx + dy <= sqrt(2 r^2), so columns beyond diagonal - dy hold none of its points.
+  function automatic logic [RADIUS_W-1:0] row_half(input logic [DIAGONAL_W-1:0] diagonal,
+                                                   input logic [DIAGONAL_W-1:0] dy,
+                                                   input logic [RADIUS_W-1:0] radius);
+    logic [DIAGONAL_W:0] room;
+    room = {1'b0, diagonal} - {1'b0, dy};
+    if (room[DIAGONAL_W]) begin
+      return '0;
+    end else if (room[DIAGONAL_W-1:0] > DIAGONAL_W'(radius)) begin
+      return radius;
+    end
+    return room[RADIUS_W-1:0];
+  endfunction
+
+  // Clip the columns of the current row to its half-width and the frame, or skip the row
+  function automatic walk_t start_row(input walk_t owner, input logic [RADIUS_W-1:0] radius,
+                                      input logic [BINX_W-1:0] x_last);
+    walk_t updated;
+    logic [RADIUS_W-1:0] half;
+    logic signed [Q_W-1:0] lo_x;
+    logic signed [Q_W-1:0] hi_x;
+    logic [BIN_COORD_W-1:0] lo_bin_x;
+    logic [BIN_COORD_W-1:0] hi_bin_x;
+    updated = owner;
+    unique case (owner.row)
+      ROW_W'(-2): half = owner.half_above2;
+      ROW_W'(-1): half = owner.half_above1;
+      ROW_W'(1):  half = owner.half_below1;
+      ROW_W'(2):  half = owner.half_below2;
+      default:    half = radius;
+    endcase
+    lo_x     = owner.qx - $signed({{(Q_W - RADIUS_W) {1'b0}}, half});
+    hi_x     = owner.qx + $signed({{(Q_W - RADIUS_W) {1'b0}}, half});
+    lo_bin_x = lo_x[Q_W-1] ? '0 : lo_x[Q_W-1:OFF_W];
+    hi_bin_x = hi_x[Q_W-1:OFF_W];
+    if (hi_bin_x > {{BIN_PAD_X{1'b0}}, x_last}) begin
+      hi_bin_x = {{BIN_PAD_X{1'b0}}, x_last};
+    end
+    updated.bx_lo = lo_bin_x[BINX_W-1:0];
+    updated.bx_hi = hi_bin_x[BINX_W-1:0];
+    updated.bx    = lo_bin_x[BINX_W-1:0];
+    updated.state = CTX_HEAD;
+    if (hi_x[Q_W-1] || lo_bin_x > {{BIN_PAD_X{1'b0}}, x_last}) begin
+      if (owner.by != owner.by_hi) begin
+        updated.by    = owner.by + 1'b1;
+        updated.row   = owner.row + 1'b1;
+        updated.state = CTX_ROW;
+      end else begin
+        updated.state = CTX_DRAIN;
+      end
+    end
+    return updated;
+  endfunction
+
   // Clip the box of a circle to the bins of the frame
-  function automatic ctx_t start_walk(input ctx_t owner, input logic [RADIUS_W-1:0] radius,
-                                      input logic [BINX_W-1:0] x_last,
-                                      input logic [BINY_W-1:0] y_last);
-    ctx_t updated;
+  function automatic walk_t start_walk(
+      input walk_t owner, input logic [RADIUS_W-1:0] radius, input logic [DIAGONAL_W-1:0] diagonal,
+      input logic [BINX_W-1:0] x_last, input logic [BINY_W-1:0] y_last);
+    walk_t updated;
+    logic [OFF_W-1:0] offset;
+    logic signed [BIN_COORD_W-1:0] centre_row;
     logic signed [Q_W-1:0] lo_x;
     logic signed [Q_W-1:0] hi_x;
     logic signed [Q_W-1:0] lo_y;
@@ -137,230 +171,218 @@ module apv_search_step
     updated.bx = lo_bin_x[BINX_W-1:0];
     updated.by = lo_bin_y[BINY_W-1:0];
     updated.state = empty ? CTX_DRAIN : CTX_HEAD;
+
+    // Find the half-widths of the rows around the centre row, for a collecting walk
+    offset = owner.qy[OFF_W-1:0];
+    centre_row = owner.qy[Q_W-1:OFF_W];
+    updated.row = ROW_W'($signed(lo_bin_y) - centre_row);
+    updated.half_above1 = row_half(diagonal, DIAGONAL_W'(offset) + 1'b1, radius);
+    updated.half_above2 = row_half(diagonal, DIAGONAL_W'(offset) + DIAGONAL_W'(513), radius);
+    updated.half_below1 = row_half(diagonal, DIAGONAL_W'(512) - DIAGONAL_W'(offset), radius);
+    updated.half_below2 = row_half(diagonal, DIAGONAL_W'(1024) - DIAGONAL_W'(offset), radius);
+    if (!empty && owner.phase == PHASE_COLLECT) begin
+      updated.state = CTX_ROW;
+    end
+    return updated;
+  endfunction
+
+  // Check the next near particle, or give up when none is left
+  function automatic walk_t next_near(input walk_t owner);
+    walk_t updated;
+    updated = owner;
+    if (CAND_COUNT_W'(owner.sel) + 1'b1 < owner.count) begin
+      updated.sel   = owner.sel + 1'b1;
+      updated.state = CTX_CAND;
+    end else begin
+      updated.state = CTX_FINISH;
+    end
     return updated;
   endfunction
 
   always_comb begin
-    ctx_t owner;
-    ctx_t updated;
-    logic stop;
+    walk_t owner;
+    walk_t updated;
     logic [RADIUS_W-1:0] radius;
-    cand_t [CAND_N-1:0] shifted;
-    logic [POS_W-1:0] chosen_x;
-    logic [POS_W-1:0] chosen_y;
-    logic chosen_matched;
+    logic [DIAGONAL_W-1:0] diagonal;
 
-    owner          = '0;
-    updated        = '0;
-    stop           = 1'b0;
-    radius         = '0;
-    shifted        = '0;
-    chosen_x       = '0;
-    chosen_y       = '0;
-    chosen_matched = 1'b0;
+    owner    = '0;
+    updated  = '0;
+    radius   = '0;
+    diagonal = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      o_ctx_nxt[c] = i_ctx_r[c];
+      o_walk_nxt[c] = i_walk_r[c];
     end
 
-    // Load a new job
+    // Load a new job. A rank at or past max_cand has no candidate, so it needs no walk.
     if (i_accept) begin
-      updated                   = i_ctx_r[i_accept_index];
-      updated.state             = CTX_SETUP;
-      updated.kind              = i_job.kind;
-      updated.tag               = i_job.tag;
-      updated.track             = i_job.track;
-      updated.round             = i_job.round;
-      updated.rank              = i_job.rank;
-      updated.qx                = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
-      updated.qy                = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
-      updated.base_x            = Q_W'(i_job.vx);
-      updated.base_y            = Q_W'(i_job.vy);
-      updated.phase             = PHASE_COLLECT;
-      updated.frame             = (i_job.kind == JOB_TRACK) ? WALK_K1 : WALK_K;
-      updated.floor_valid       = 1'b0;
-      updated.count             = '0;
-      updated.sel               = '0;
-      updated.found             = 1'b0;
-      o_ctx_nxt[i_accept_index] = updated;
-    end
-
-    // Wait for the granted request
-    if (i_issue_take) begin
-      unique case (i_ctx_r[i_issue_index].state)
-        CTX_HEAD: o_ctx_nxt[i_issue_index].state = CTX_HEAD_WAIT;
-        CTX_REC:  o_ctx_nxt[i_issue_index].state = CTX_REC_WAIT;
-        default:  o_ctx_nxt[i_issue_index].state = CTX_LINK_WAIT;
-      endcase
-    end
-
-    // Follow the bin list, or take the linked bit
-    if (i_response_live) begin
-      owner = i_ctx_r[i_response_ctx];
-      updated = owner;
-      // End a birth continuation walk at its first hit, one is enough
-      stop    = (owner.kind == JOB_BIRTH) && (owner.phase == PHASE_COST)
-             && owner.cand[owner.sel].matched;
-      unique case (i_response_op)
-        PS_HEAD: begin
-          if (i_ps_rsp.head.nonempty && !stop) begin
-            updated.index = i_ps_rsp.head.index;
-            updated.state = CTX_REC;
-          end else begin
-            updated = advance_bin(owner);
-          end
-        end
-        PS_REC: begin
-          if (i_ps_rsp.rec.next < owner.index && !stop) begin
-            updated.index = i_ps_rsp.rec.next;
-            updated.state = CTX_REC;
-          end else begin
-            updated = advance_bin(owner);
-          end
-        end
-        default: begin
-          updated.state = i_ps_rsp.linked ? CTX_NEXT : CTX_CAND;
-        end
-      endcase
-      if (stop && i_response_op != PS_LINKED) begin
-        updated.state = CTX_DRAIN;
+      updated          = i_walk_r[i_accept_index];
+      updated.state    = CTX_SETUP;
+      updated.kind     = i_job.kind;
+      updated.track    = i_job.track;
+      updated.round    = i_job.round;
+      updated.rank     = i_job.rank;
+      updated.qx       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
+      updated.qy       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
+      updated.base_x   = Q_W'(i_job.vx);
+      updated.base_y   = Q_W'(i_job.vy);
+      updated.phase    = PHASE_COLLECT;
+      updated.frame    = WALK_K1;
+      updated.count    = '0;
+      updated.sel      = '0;
+      updated.kept     = '0;
+      updated.kept_sel = '0;
+      if (CAND_COUNT_W'(i_job.rank) >= i_track_cap) begin
+        updated.state = CTX_FINISH;
       end
-      o_ctx_nxt[i_response_ctx].state = updated.state;
-      o_ctx_nxt[i_response_ctx].index = updated.index;
-      o_ctx_nxt[i_response_ctx].bx    = updated.bx;
-      o_ctx_nxt[i_response_ctx].by    = updated.by;
+      o_walk_nxt[i_accept_index] = updated;
     end
 
-    // Insert a candidate, or keep a better continuation
+    // Wait for the granted requests
+    for (int port = 0; port < LANE_PORTS; port++) begin
+      if (i_issue_take[port]) begin
+        if (i_walk_r[i_issue_index[port]].state == CTX_HEAD) begin
+          o_walk_nxt[i_issue_index[port]].state = CTX_HEAD_WAIT;
+        end else begin
+          o_walk_nxt[i_issue_index[port]].state = CTX_REC_WAIT;
+        end
+      end
+    end
+
+    // Follow the bin lists
+    for (int port = 0; port < LANE_PORTS; port++) begin
+      if (i_response_live[port]) begin
+        owner   = i_walk_r[i_response_ctx[port]];
+        updated = owner;
+        if (i_response_op[port] == PS_HEAD) begin
+          if (i_ps_rsp[port].head.nonempty) begin
+            updated.index = i_ps_rsp[port].head.index;
+            updated.state = CTX_REC;
+          end else begin
+            updated = advance_bin(owner);
+          end
+        end else begin
+          if (i_ps_rsp[port].rec.next < owner.index) begin
+            updated.index = i_ps_rsp[port].rec.next;
+            updated.state = CTX_REC;
+          end else begin
+            updated = advance_bin(owner);
+          end
+        end
+        o_walk_nxt[i_response_ctx[port]].state = updated.state;
+        o_walk_nxt[i_response_ctx[port]].index = updated.index;
+        o_walk_nxt[i_response_ctx[port]].bx    = updated.bx;
+        o_walk_nxt[i_response_ctx[port]].by    = updated.by;
+        o_walk_nxt[i_response_ctx[port]].row   = updated.row;
+      end
+    end
+
+    // Count an inserted candidate
     if (i_update_valid) begin
-      shifted = i_ctx_r[i_update.ctx[INDEX_W-1:0]].cand;
-      for (int slot = CAND_N - 1; slot >= 1; slot--) begin
-        if (slot > int'(i_update.position)) begin
-          shifted[slot] = shifted[slot-1];
-        end
-      end
-      shifted[i_update.position] = i_update.fresh;
-      if (i_update.insert) begin
-        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand  = shifted;
-        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].count = i_update.count;
-      end
-      if (i_update.match) begin
-        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand[i_update.sel].matched = 1'b1;
-        o_ctx_nxt[i_update.ctx[INDEX_W-1:0]].cand[i_update.sel].cost    = i_update.cost;
-      end
+      o_walk_nxt[i_update_index].count = i_update_count;
     end
 
     // Run one arithmetic or decision step
     if (i_compute_valid) begin
-      owner          = i_compute_ctx;
-      updated        = owner;
-      chosen_x       = owner.cand[owner.sel].x;
-      chosen_y       = owner.cand[owner.sel].y;
-      chosen_matched = owner.cand[owner.sel].matched;
+      owner   = i_compute_walk;
+      updated = owner;
       unique case (owner.state)
         CTX_SETUP: begin
-          if (owner.kind == JOB_TRACK) begin
+          if (owner.kind == JOB_ESTABLISHED) begin
             updated.qx     = owner.qx + owner.base_x;
             updated.qy     = owner.qy + owner.base_y;
-            updated.base_x = (owner.qx <<< 1) + owner.base_x;
-            updated.base_y = (owner.qy <<< 1) + owner.base_y;
+            updated.base_x = owner.qx + (owner.base_x <<< 1);
+            updated.base_y = owner.qy + (owner.base_y <<< 1);
           end else begin
-            updated.base_x = owner.qx <<< 1;
-            updated.base_y = owner.qy <<< 1;
+            updated.base_x = owner.qx;
+            updated.base_y = owner.qy;
           end
           updated.state = CTX_BOX;
         end
         CTX_BOX: begin
           if (owner.phase == PHASE_COST) begin
-            radius = i_radius2;
-          end else if (owner.kind == JOB_TRACK) begin
-            radius = i_radius1;
+            radius   = i_radius2;
+            diagonal = '1;
+          end else if (owner.kind == JOB_ESTABLISHED) begin
+            radius   = i_radius1;
+            diagonal = i_diagonal1;
           end else begin
-            radius = i_radius_birth;
+            radius   = i_radius_near;
+            diagonal = i_diagonal_near;
           end
-          updated = start_walk(owner, radius, i_bins_x_last, i_bins_y_last);
+          updated = start_walk(owner, radius, diagonal, i_bins_x_last, i_bins_y_last);
           // Skip the walk of a frame that stands in empty at the end of a run
           if ((owner.frame == WALK_K1 && i_empty_k1) || (owner.frame == WALK_K2 && i_empty_k2)) begin
             updated.state = CTX_DRAIN;
           end
         end
+        CTX_ROW: begin
+          radius  = (owner.kind == JOB_ESTABLISHED) ? i_radius1 : i_radius_near;
+          updated = start_row(owner, radius, i_bins_x_last);
+        end
         CTX_DRAIN: begin
           if (owner.phase == PHASE_COLLECT) begin
-            updated.sel = '0;
-            if (owner.count == '0) begin
+            updated.sel   = '0;
+            updated.state = (owner.count == '0) ? CTX_FINISH : CTX_CAND;
+          end else if (owner.kind == JOB_ESTABLISHED) begin
+            updated = next_near(owner);
+          end else if (i_compute_met) begin
+            // Keep a confirmed near particle, and stop once max_cand are kept
+            updated.kept_sel[owner.kept[TRACK_SEL_W-1:0]] = owner.sel;
+            updated.kept = owner.kept + 1'b1;
+            if (CAND_COUNT_W'(owner.kept) + 1'b1 >= i_track_cap) begin
               updated.state = CTX_FINISH;
-            end else if (owner.kind == JOB_TRACK) begin
-              updated.state = CTX_CAND;
             end else begin
-              updated.state = CTX_LINK;
+              updated = next_near(updated);
             end
-          end else if (owner.kind == JOB_TRACK) begin
-            if (CAND_COUNT_W'(owner.sel) + 1'b1 >= owner.count) begin
-              updated.state = CTX_FINISH;
-            end else begin
-              updated.sel   = owner.sel + 1'b1;
-              updated.state = CTX_CAND;
-            end
-          end else if (chosen_matched) begin
-            updated.found = 1'b1;
-            updated.state = CTX_FINISH;
           end else begin
-            updated = next_candidate(owner);
+            updated = next_near(owner);
           end
-        end
-        CTX_NEXT: begin
-          updated = next_candidate(owner);
         end
         CTX_CAND: begin
-          if (owner.kind == JOB_TRACK) begin
-            updated.qx    = $signed({{(Q_W - POS_W - 1) {1'b0}}, chosen_x, 1'b0}) - owner.base_x;
-            updated.qy    = $signed({{(Q_W - POS_W - 1) {1'b0}}, chosen_y, 1'b0}) - owner.base_y;
-            updated.state = CTX_CAND_ADD;
-          end else begin
-            updated.qx    = owner.base_x - $signed({{(Q_W - POS_W) {1'b0}}, chosen_x});
-            updated.qy    = owner.base_y - $signed({{(Q_W - POS_W) {1'b0}}, chosen_y});
-            updated.phase = PHASE_COST;
-            updated.frame = WALK_K2;
-            updated.state = CTX_BOX;
-          end
-        end
-        default: begin
-          updated.qx    = owner.qx + $signed({{(Q_W - POS_W) {1'b0}}, chosen_x});
-          updated.qy    = owner.qy + $signed({{(Q_W - POS_W) {1'b0}}, chosen_y});
+          updated.qx    = owner.base_x + (Q_W'(i_compute_x) <<< 1);
+          updated.qy    = owner.base_y + (Q_W'(i_compute_y) <<< 1);
           updated.phase = PHASE_COST;
           updated.frame = WALK_K2;
+          updated.state = (owner.kind == JOB_ESTABLISHED) ? CTX_CAND_ADD : CTX_BOX;
+        end
+        default: begin
+          updated.qx    = owner.qx + Q_W'(i_compute_x);
+          updated.qy    = owner.qy + Q_W'(i_compute_y);
           updated.state = CTX_BOX;
         end
       endcase
       // Write back only the fields a step can change
-      o_ctx_nxt[i_compute_index].state = updated.state;
-      o_ctx_nxt[i_compute_index].qx = updated.qx;
-      o_ctx_nxt[i_compute_index].qy = updated.qy;
-      o_ctx_nxt[i_compute_index].base_x = updated.base_x;
-      o_ctx_nxt[i_compute_index].base_y = updated.base_y;
-      o_ctx_nxt[i_compute_index].phase = updated.phase;
-      o_ctx_nxt[i_compute_index].frame = updated.frame;
-      o_ctx_nxt[i_compute_index].bx = updated.bx;
-      o_ctx_nxt[i_compute_index].by = updated.by;
-      o_ctx_nxt[i_compute_index].bx_lo = updated.bx_lo;
-      o_ctx_nxt[i_compute_index].bx_hi = updated.bx_hi;
-      o_ctx_nxt[i_compute_index].by_hi = updated.by_hi;
-      o_ctx_nxt[i_compute_index].floor_valid = updated.floor_valid;
-      o_ctx_nxt[i_compute_index].floor_dist = updated.floor_dist;
-      o_ctx_nxt[i_compute_index].floor_index = updated.floor_index;
-      o_ctx_nxt[i_compute_index].count = updated.count;
-      o_ctx_nxt[i_compute_index].sel = updated.sel;
-      o_ctx_nxt[i_compute_index].found = updated.found;
+      o_walk_nxt[i_compute_index].state       = updated.state;
+      o_walk_nxt[i_compute_index].qx          = updated.qx;
+      o_walk_nxt[i_compute_index].qy          = updated.qy;
+      o_walk_nxt[i_compute_index].base_x      = updated.base_x;
+      o_walk_nxt[i_compute_index].base_y      = updated.base_y;
+      o_walk_nxt[i_compute_index].phase       = updated.phase;
+      o_walk_nxt[i_compute_index].frame       = updated.frame;
+      o_walk_nxt[i_compute_index].bx          = updated.bx;
+      o_walk_nxt[i_compute_index].by          = updated.by;
+      o_walk_nxt[i_compute_index].bx_lo       = updated.bx_lo;
+      o_walk_nxt[i_compute_index].bx_hi       = updated.bx_hi;
+      o_walk_nxt[i_compute_index].by_hi       = updated.by_hi;
+      o_walk_nxt[i_compute_index].row         = updated.row;
+      o_walk_nxt[i_compute_index].half_above2 = updated.half_above2;
+      o_walk_nxt[i_compute_index].half_above1 = updated.half_above1;
+      o_walk_nxt[i_compute_index].half_below1 = updated.half_below1;
+      o_walk_nxt[i_compute_index].half_below2 = updated.half_below2;
+      o_walk_nxt[i_compute_index].sel         = updated.sel;
+      o_walk_nxt[i_compute_index].kept        = updated.kept;
+      o_walk_nxt[i_compute_index].kept_sel    = updated.kept_sel;
     end
 
     // Release a context once ranking has its result
     if (i_finish_take) begin
-      o_ctx_nxt[i_finish_index].state = CTX_FREE;
+      o_walk_nxt[i_finish_index].state = CTX_FREE;
     end
 
     // Drop every job at once
     if (i_abort) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        o_ctx_nxt[c].state = CTX_FREE;
+        o_walk_nxt[c].state = CTX_FREE;
       end
     end
   end

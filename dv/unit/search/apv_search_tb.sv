@@ -6,14 +6,16 @@ module apv_search_tb #(
 
   import apv_pkg::*;
 
-  localparam int unsigned PS_LANES = 2;
+  localparam int unsigned PS_LANES = apv_search_pkg::SEARCH_STORE_PORTS;
   localparam int unsigned STORE_WORDS = 8192;
-  localparam int unsigned ROLES = 3;
-  localparam int unsigned ROLE_K = 0;
-  localparam int unsigned ROLE_K1 = 1;
-  localparam int unsigned ROLE_K2 = 2;
-  localparam int unsigned NO_MATCH = 65536;
-  localparam int unsigned BIRTH_TAGS = 1 << JOB_TAG_W;
+  localparam int unsigned ROLES = 2;
+  localparam int unsigned ROLE_K1 = 0;
+  localparam int unsigned ROLE_K2 = 1;
+  localparam longint NO_MATCH = 64'd1 << 20;
+  localparam longint ONE_POINT = 64'd1 << 21;
+  localparam int unsigned NEAR_CAP = ONE_POINT_CANDS;
+  localparam int unsigned LATENCY = PS_READ_LATENCY;
+  localparam int unsigned PS_BANK_BITS = 2;
 
   // Scenario settings
   typedef struct {
@@ -31,10 +33,12 @@ module apv_search_tb #(
     int          noise;
     int          tracks;
     int          stray_tracks;
-    int          births;
+    int          one_points;
+    int          stray_one_points;
+    int          rank_pct;
+    int          fixed_rank;
     int          edge_pct;
     int          twin_pct;
-    int          linked_pct;
     int          store_ready_pct;
     int          out_ready_pct;
     int          job_pct;
@@ -42,11 +46,14 @@ module apv_search_tb #(
     int          abort_at;
     int          reset_at;
     bit          empty_k2;
+    bit          rotating;
+    bit          directed;
     bit          measure;
   } scenario_t;
 
-  // Expected track result
+  // Expected claim of one job
   typedef struct {
+    job_kind_e          kind;
     bit                 has_cand;
     logic [PART_W-1:0]  particle;
     logic [KEY_W-1:0]   key;
@@ -66,9 +73,6 @@ module apv_search_tb #(
   logic                      claim_valid;
   logic                      claim_ready;
   claim_t                    claim;
-  logic                      birth_valid;
-  logic                      birth_ready;
-  birth_t                    birth;
 
   logic       [PS_LANES-1:0] ps_req_valid;
   logic       [PS_LANES-1:0] ps_req_ready;
@@ -77,20 +81,16 @@ module apv_search_tb #(
   ps_rsp_t    [PS_LANES-1:0] ps_rsp;
 
   // Store contents, every slot and word
-  head_t                     head_mem          [      SLOTS] [STORE_WORDS];
-  prec_t                     rec_mem           [      SLOTS] [STORE_WORDS];
-  bit                        linked_mem        [      SLOTS] [STORE_WORDS];
-  int                        slot_count        [      SLOTS];
+  head_t                     head_mem          [   SLOTS] [STORE_WORDS];
+  prec_t                     rec_mem           [   SLOTS] [STORE_WORDS];
+  int                        slot_count        [   SLOTS];
 
-  // Particles of frames k, k+1 and k+2 as the model sees them
-  int                        role_slot         [      ROLES];
-  int                        role_count        [      ROLES];
-  int                        part_x            [      ROLES] [STORE_WORDS];
-  int                        part_y            [      ROLES] [STORE_WORDS];
-  int                        part_amp          [      ROLES] [STORE_WORDS];
-  bit                        part_sat          [      ROLES] [STORE_WORDS];
-  bit                        part_fallback     [      ROLES] [STORE_WORDS];
-  bit                        part_linked       [STORE_WORDS];
+  // Particles of frames k+1 and k+2 as the model sees them, and their order by x
+  int                        role_slot         [   ROLES];
+  int                        role_count        [   ROLES];
+  int                        part_x            [   ROLES] [STORE_WORDS];
+  int                        part_y            [   ROLES] [STORE_WORDS];
+  int                        by_x              [   ROLES] [          $];
 
   // Radii and limits of the running scenario
   scenario_t                 scene;
@@ -101,30 +101,29 @@ module apv_search_tb #(
   int                        bins_y;
 
   // Job queue and expectations
-  job_t                      job_queue         [          $];
+  job_t                      job_queue         [       $];
   claim_exp_t                claim_exp         [int];
-  birth_t                    birth_exp         [int];
-  bit                        tag_busy          [ BIRTH_TAGS];
+  int                        intent            [int];
   int                        jobs_accepted;
   int                        claims_seen;
-  int                        births_seen;
-  int                        births_found;
   int                        claims_with_cand;
+  int                        kind_seen         [       2];
   int                        errors;
   bit                        hold_jobs;
   longint                    cycle;
   int                        reset_cycles;
   longint                    first_job_cycle;
   longint                    last_result_cycle;
-  longint                    reads             [   PS_LANES];
-  longint                    read_kinds        [          4];
-  longint                    busy_cycles       [   PS_LANES];
+  longint                    reads             [PS_LANES];
+  longint                    read_kinds        [       2];
+  longint                    busy_cycles       [PS_LANES];
+  longint                    conflict_cycles;
 
-  // Store port pipelines
-  logic       [PS_LANES-1:0] stage0_valid;
-  ps_rsp_t    [PS_LANES-1:0] stage0_data;
-  logic       [PS_LANES-1:0] stage1_valid;
-  ps_rsp_t    [PS_LANES-1:0] stage1_data;
+  // Store port model: random ready, one grant per slot and array, fixed latency
+  logic       [PS_LANES-1:0] offer_ready_r;
+  int                        conflict_turn_r;
+  logic       [PS_LANES-1:0] rsp_valid_pipe    [ LATENCY];
+  ps_rsp_t    [PS_LANES-1:0] rsp_data_pipe     [ LATENCY];
 
   apv_search #(
       .CONTEXTS(CONTEXTS)
@@ -140,9 +139,6 @@ module apv_search_tb #(
       .o_claim_valid (claim_valid),
       .i_claim_ready (claim_ready),
       .o_claim       (claim),
-      .o_birth_valid (birth_valid),
-      .i_birth_ready (birth_ready),
-      .o_birth       (birth),
       .o_ps_req_valid(ps_req_valid),
       .i_ps_req_ready(ps_req_ready),
       .o_ps_req      (ps_req),
@@ -194,29 +190,67 @@ module apv_search_tb #(
     return (d_a < d_b) || (d_a == d_b && i_a < i_b);
   endfunction
 
-  // Nearest frame-(k+2) particle within r2 of a point, -1 when none
-  function automatic longint nearest_k2(input longint qx, input longint qy);
-    longint best;
-    longint d;
-    best = -1;
-    if (scene.empty_k2) return best;
-    for (int j = 0; j < role_count[ROLE_K2]; j++) begin
-      d = dist2(part_x[ROLE_K2][j], part_y[ROLE_K2][j], qx, qy);
-      if (d <= r2_sq && (best < 0 || d < best)) begin
-        best = d;
-      end
-    end
-    return best;
+  function automatic int int_sqrt(input longint value);
+    int root;
+    root = 0;
+    while (longint'(root + 1) * longint'(root + 1) <= value) root++;
+    return root;
   endfunction
 
-  // Expected claim of a track job, from the ranked list
-  function automatic claim_exp_t expect_track(input job_t query);
+  // First entry of a frame whose x is at least a bound
+  function automatic int first_at(input int role, input longint x);
+    int low;
+    int high;
+    int middle;
+    low  = 0;
+    high = by_x[role].size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (longint'(part_x[role][by_x[role][middle]]) < x) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // Particles of a frame within a squared radius of a point, nearest first by (dist2, index)
+  function automatic void near_list(input int role, input longint qx, input longint qy,
+                                    input longint rsq, output longint near_d[$],
+                                    output int near_i[$]);
+    int     radius;
+    int     place;
+    int     i;
+    longint d;
+    near_d.delete();
+    near_i.delete();
+    radius = int_sqrt(rsq);
+    for (int n = first_at(role, qx - radius); n < by_x[role].size(); n++) begin
+      i = by_x[role][n];
+      if (longint'(part_x[role][i]) > qx + radius) break;
+      d = dist2(part_x[role][i], part_y[role][i], qx, qy);
+      if (d > rsq) continue;
+      place = 0;
+      while (place < near_d.size() && pair_less(near_d[place], near_i[place], d, i)) place++;
+      near_d.insert(place, d);
+      near_i.insert(place, i);
+    end
+  endfunction
+
+  // Smallest dist2 from a point to a frame-(k+2) particle within r2, -1 when none
+  function automatic longint nearest_k2(input longint qx, input longint qy);
+    longint near_d[$];
+    int     near_i[$];
+    if (scene.empty_k2) return -1;
+    near_list(ROLE_K2, qx, qy, r2_sq, near_d, near_i);
+    return (near_d.size() > 0) ? near_d[0] : -1;
+  endfunction
+
+  // Established search: max_cand nearest to q1, ranked by continuation cost
+  function automatic claim_exp_t expect_established(input job_t query);
     claim_exp_t result;
     longint     q1x;
     longint     q1y;
-    longint     d;
-    longint     kept_d [$];
-    int         kept_i [$];
+    longint     near_d [$];
+    int         near_i [$];
     longint     keys   [$];
     int         order  [$];
     int         place;
@@ -225,86 +259,77 @@ module apv_search_tb #(
     longint     q2y;
     q1x = longint'(query.px) + longint'(query.vx);
     q1y = longint'(query.py) + longint'(query.vy);
-
-    for (int i = 0; i < role_count[ROLE_K1]; i++) begin
-      d = dist2(part_x[ROLE_K1][i], part_y[ROLE_K1][i], q1x, q1y);
-      if (d <= r1_sq) begin
-        place = 0;
-        while (place < kept_d.size() && pair_less(
-            kept_d[place], kept_i[place], d, i
-        )) begin
-          place++;
-        end
-        kept_d.insert(place, d);
-        kept_i.insert(place, i);
-        if (kept_d.size() > scene.max_cand) begin
-          void'(kept_d.pop_back());
-          void'(kept_i.pop_back());
-        end
-      end
+    near_list(ROLE_K1, q1x, q1y, r1_sq, near_d, near_i);
+    while (near_d.size() > scene.max_cand) begin
+      void'(near_d.pop_back());
+      void'(near_i.pop_back());
     end
 
-    for (int n = 0; n < kept_i.size(); n++) begin
-      q2x  = 3 * longint'(part_x[ROLE_K1][kept_i[n]]) - 2 * longint'(query.px) - longint'(query.vx);
-      q2y  = 3 * longint'(part_y[ROLE_K1][kept_i[n]]) - 2 * longint'(query.py) - longint'(query.vy);
+    for (int n = 0; n < near_i.size(); n++) begin
+      q2x  = 3 * longint'(part_x[ROLE_K1][near_i[n]]) - 2 * longint'(query.px) - longint'(query.vx);
+      q2y  = 3 * longint'(part_y[ROLE_K1][near_i[n]]) - 2 * longint'(query.py) - longint'(query.vy);
       cost = nearest_k2(q2x, q2y);
-      keys.push_back((cost >= 0) ? cost : NO_MATCH + kept_d[n]);
+      keys.push_back((cost >= 0) ? cost : NO_MATCH + near_d[n]);
     end
 
-    for (int n = 0; n < kept_i.size(); n++) begin
+    for (int n = 0; n < near_i.size(); n++) begin
       place = 0;
       while (place < order.size() && pair_less(
-          keys[order[place]], kept_i[order[place]], keys[n], kept_i[n]
+          keys[order[place]], near_i[order[place]], keys[n], near_i[n]
       )) begin
         place++;
       end
       order.insert(place, n);
     end
 
+    result.kind     = JOB_ESTABLISHED;
     result.round    = query.round;
     result.rank     = query.rank;
     result.has_cand = (int'(query.rank) < order.size());
     result.particle = '0;
     result.key      = '0;
     if (result.has_cand) begin
-      result.particle = PART_W'(kept_i[order[query.rank]]);
+      result.particle = PART_W'(near_i[order[query.rank]]);
       result.key      = KEY_W'(keys[order[query.rank]]);
     end
     return result;
   endfunction
 
-  // Expected birth: nearest free frame-k orphan whose continuation is met in frame k+2
-  function automatic birth_t expect_birth(input job_t query);
-    birth_t result;
-    longint best_d;
-    int     best_i;
-    longint d;
-    longint cx;
-    longint cy;
-    cx     = longint'(query.px);
-    cy     = longint'(query.py);
-    best_d = -1;
-    best_i = 0;
-    for (int o = 0; o < role_count[ROLE_K]; o++) begin
-      if (part_linked[o]) continue;
-      d = dist2(part_x[ROLE_K][o], part_y[ROLE_K][o], cx, cy);
-      if (d > rb_sq) continue;
-      if (best_d >= 0 && !pair_less(d, o, best_d, best_i)) continue;
-      if (nearest_k2(2 * cx - part_x[ROLE_K][o], 2 * cy - part_y[ROLE_K][o]) >= 0) begin
-        best_d = d;
-        best_i = o;
-      end
+  // One-point search: up to 8 nearest within rb, the first max_cand confirmed by 2c - p, ranked
+  // by continuation miss
+  function automatic claim_exp_t expect_one_point(input job_t query);
+    claim_exp_t result;
+    longint     near_d [$];
+    int         near_i [$];
+    longint     kept_m [$];
+    int         kept_i [$];
+    longint     px;
+    longint     py;
+    longint     miss;
+    int         c;
+    int         place;
+    px = longint'(query.px);
+    py = longint'(query.py);
+    near_list(ROLE_K1, px, py, rb_sq, near_d, near_i);
+    for (int n = 0; n < near_i.size() && n < NEAR_CAP && kept_i.size() < scene.max_cand; n++) begin
+      c = near_i[n];
+      miss =
+          nearest_k2(2 * longint'(part_x[ROLE_K1][c]) - px, 2 * longint'(part_y[ROLE_K1][c]) - py);
+      if (miss < 0) continue;
+      place = 0;
+      while (place < kept_m.size() && pair_less(kept_m[place], kept_i[place], miss, c)) place++;
+      kept_m.insert(place, miss);
+      kept_i.insert(place, c);
     end
-    result       = '0;
-    result.tag   = query.tag;
-    result.found = (best_d >= 0);
-    if (result.found) begin
-      result.orphan   = PART_W'(best_i);
-      result.ox       = POS_W'(part_x[ROLE_K][best_i]);
-      result.oy       = POS_W'(part_y[ROLE_K][best_i]);
-      result.amp      = AMP_W'(part_amp[ROLE_K][best_i]);
-      result.sat      = part_sat[ROLE_K][best_i];
-      result.fallback = part_fallback[ROLE_K][best_i];
+    result.kind     = JOB_ONE_POINT;
+    result.round    = query.round;
+    result.rank     = query.rank;
+    result.has_cand = (int'(query.rank) < kept_i.size());
+    result.particle = '0;
+    result.key      = '0;
+    if (result.has_cand) begin
+      result.particle = PART_W'(kept_i[query.rank]);
+      result.key      = KEY_W'(ONE_POINT + kept_m[query.rank]);
     end
     return result;
   endfunction
@@ -327,15 +352,26 @@ module apv_search_tb #(
     return value;
   endfunction
 
+  // Add a particle to a frame when it lies inside, and return its index or -1
+  function automatic int add_particle(input int role, input int x, input int y);
+    int n;
+    n = role_count[role];
+    if (x < 0 || x > 32 * (scene.width - 1) || y < 0 || y > 32 * (scene.height - 1)) return -1;
+    if (n >= STORE_WORDS) return -1;
+    part_x[role][n]  = x;
+    part_y[role][n]  = y;
+    role_count[role] = n + 1;
+    return n;
+  endfunction
+
   // Fill a slot with random words, then write one frame of bin lists into it
   task automatic write_slot(input int slot, input int role, input int count);
     int addr;
     int bx;
     int by;
     for (int w = 0; w < STORE_WORDS; w++) begin
-      head_mem[slot][w]   = head_t'($bits(head_t)'($urandom()));
-      rec_mem[slot][w]    = prec_t'($bits(prec_t)'({$urandom(), $urandom()}));
-      linked_mem[slot][w] = 1'($urandom());
+      head_mem[slot][w] = head_t'($bits(head_t)'($urandom()));
+      rec_mem[slot][w]  = prec_t'($bits(prec_t)'({$urandom(), $urandom()}));
     end
     for (by = 0; by < bins_y; by++) begin
       for (bx = 0; bx < bins_x; bx++) begin
@@ -343,14 +379,11 @@ module apv_search_tb #(
       end
     end
     for (int i = 0; i < count; i++) begin
-      bx                        = part_x[role][i] >> OFF_W;
-      by                        = part_y[role][i] >> OFF_W;
-      addr                      = (by << BINX_W) | bx;
-      rec_mem[slot][i].xoff     = OFF_W'(part_x[role][i]);
-      rec_mem[slot][i].yoff     = OFF_W'(part_y[role][i]);
-      rec_mem[slot][i].amp      = AMP_W'(part_amp[role][i]);
-      rec_mem[slot][i].sat      = part_sat[role][i];
-      rec_mem[slot][i].fallback = part_fallback[role][i];
+      bx                    = part_x[role][i] >> OFF_W;
+      by                    = part_y[role][i] >> OFF_W;
+      addr                  = (by << BINX_W) | bx;
+      rec_mem[slot][i].xoff = OFF_W'(part_x[role][i]);
+      rec_mem[slot][i].yoff = OFF_W'(part_y[role][i]);
       if (head_mem[slot][addr].nonempty) begin
         rec_mem[slot][i].next = head_mem[slot][addr].index;
       end else begin
@@ -358,9 +391,6 @@ module apv_search_tb #(
       end
       head_mem[slot][addr].nonempty = 1'b1;
       head_mem[slot][addr].index    = PART_W'(i);
-      if (role == ROLE_K) begin
-        linked_mem[slot][i] = part_linked[i];
-      end
     end
     slot_count[slot] = count;
   endtask
@@ -369,7 +399,6 @@ module apv_search_tb #(
   task automatic shuffle_role(input int role);
     int j;
     int t;
-    bit b;
     for (int i = role_count[role] - 1; i > 0; i--) begin
       j = $urandom_range(i, 0);
       t = part_x[role][i];
@@ -378,24 +407,15 @@ module apv_search_tb #(
       t = part_y[role][i];
       part_y[role][i] = part_y[role][j];
       part_y[role][j] = t;
-      t = part_amp[role][i];
-      part_amp[role][i] = part_amp[role][j];
-      part_amp[role][j] = t;
-      b = part_sat[role][i];
-      part_sat[role][i] = part_sat[role][j];
-      part_sat[role][j] = b;
-      b = part_fallback[role][i];
-      part_fallback[role][i] = part_fallback[role][j];
-      part_fallback[role][j] = b;
     end
   endtask
 
-  function automatic int int_sqrt(input longint value);
-    int root;
-    root = 0;
-    while (longint'(root + 1) * longint'(root + 1) <= value) root++;
-    return root;
-  endfunction
+  // Order a frame by x for the reference searches
+  task automatic sort_role(input int role);
+    by_x[role].delete();
+    for (int i = 0; i < role_count[role]; i++) by_x[role].push_back(i);
+    by_x[role].sort() with (part_x[role][item]);
+  endtask
 
   // Step of exactly one radius along an axis
   function automatic void axis_step(input int radius, output int dx, output int dy);
@@ -421,23 +441,13 @@ module apv_search_tb #(
     endcase
   endfunction
 
-  // Add a particle to a frame when it lies inside
-  function automatic void add_particle(input int role, input int x, input int y, input int x_limit,
-                                       input int y_limit);
-    int n;
-    n = role_count[role];
-    if (x < 0 || x > x_limit || y < 0 || y > y_limit || n >= STORE_WORDS) return;
-    part_x[role][n] = x;
-    part_y[role][n] = y;
-    part_amp[role][n] = $urandom_range(1023, 0);
-    part_sat[role][n] = 1'($urandom_range(9, 0) == 0);
-    part_fallback[role][n] = 1'($urandom_range(9, 0) == 0);
-    if (role == ROLE_K) part_linked[n] = 1'b0;
-    role_count[role] = n + 1;
+  function automatic logic [RANK_W-1:0] pick_rank();
+    if (scene.fixed_rank >= 0) return RANK_W'(scene.fixed_rank);
+    return RANK_W'((pct_hit(scene.rank_pct) != 0) ? $urandom_range(3, 1) : 0);
   endfunction
 
   // Put a candidate exactly on r1 and its continuation exactly on r2
-  function automatic void exact_track(inout job_t query, input int x_limit, input int y_limit);
+  function automatic void exact_track(inout job_t query);
     int c;
     int dx;
     int dy;
@@ -461,26 +471,131 @@ module apv_search_tb #(
     query.vx = VEL_W'(vx);
     query.vy = VEL_W'(vy);
     axis_step(int_sqrt(r2_sq), dx, dy);
-    add_particle(ROLE_K2, 3 * part_x[ROLE_K1][c] - 2 * px - vx + dx,
-                 3 * part_y[ROLE_K1][c] - 2 * py - vy + dy, x_limit, y_limit);
+    void'(add_particle(
+        ROLE_K2,
+        3 * part_x[ROLE_K1][c] - 2 * px - vx + dx,
+        3 * part_y[ROLE_K1][c] - 2 * py - vy + dy
+    ));
   endfunction
 
-  // Put a free orphan exactly on rb with its continuation exactly on r2
-  function automatic void exact_birth(input job_t query, input int x_limit, input int y_limit);
+  // Put a near particle exactly on rb with its continuation exactly on r2
+  function automatic void exact_one_point(input job_t query);
     int dx;
     int dy;
-    int ox;
-    int oy;
+    int cx;
+    int cy;
     axis_step(int_sqrt(rb_sq), dx, dy);
-    ox = int'(query.px) + dx;
-    oy = int'(query.py) + dy;
-    add_particle(ROLE_K, ox, oy, x_limit, y_limit);
+    cx = int'(query.px) + dx;
+    cy = int'(query.py) + dy;
+    if (add_particle(ROLE_K1, cx, cy) < 0) return;
     axis_step(int_sqrt(r2_sq), dx, dy);
-    add_particle(ROLE_K2, 2 * int'(query.px) - ox + dx, 2 * int'(query.py) - oy + dy, x_limit,
-                 y_limit);
+    void'(add_particle(ROLE_K2, 2 * cx - int'(query.px) + dx, 2 * cy - int'(query.py) + dy));
   endfunction
 
-  // Build three frames of moving particles and the job list
+  // Queue one job with a unique track number
+  function automatic void queue_job(input job_kind_e kind, input int px, input int py, input int vx,
+                                    input int vy, input int rank);
+    job_t query;
+    query       = '0;
+    query.kind  = kind;
+    query.track = TRK_W'(job_queue.size());
+    query.round = ROUND_W'($urandom_range(2, 0));
+    query.rank  = RANK_W'(rank);
+    query.px    = POS_W'(px);
+    query.py    = POS_W'(py);
+    query.vx    = VEL_W'(vx);
+    query.vy    = VEL_W'(vy);
+    job_queue.push_back(query);
+  endfunction
+
+  // Hand-placed one-point cases; intent holds the particle a rank-0 claim must name
+  task automatic build_directed();
+    int p_x;
+    int p_y;
+    int c;
+    int near_index[ $];
+    int offsets_x [10] = '{96, -128, 0, 160, -192, 0, 224, -256, 288, 0};
+    int offsets_y [10] = '{0, 0, 128, 0, 0, -192, 0, 0, 0, -320};
+
+    // Nearest fails its continuation, so the second nearest is kept
+    p_x = 40 * 32;
+    p_y = 40 * 32;
+    c   = add_particle(ROLE_K1, p_x + 5 * 32, p_y);
+    c   = add_particle(ROLE_K1, p_x, p_y + 8 * 32);
+    void'(add_particle(ROLE_K2, p_x, p_y + 16 * 32 + 40));
+    for (int rank = 0; rank < 4; rank++) begin
+      if (rank == 0) intent[job_queue.size()] = c;
+      queue_job(JOB_ONE_POINT, p_x, p_y, 0, 0, rank);
+    end
+
+    // Ten near particles, the eight nearest unconfirmed, so nothing is claimed
+    p_x = 120 * 32;
+    p_y = 40 * 32;
+    for (int n = 0; n < 10; n++) begin
+      c = add_particle(ROLE_K1, p_x + offsets_x[n], p_y + offsets_y[n]);
+      if (n >= 8) void'(add_particle(ROLE_K2, p_x + 2 * offsets_x[n], p_y + 2 * offsets_y[n]));
+    end
+    for (int rank = 0; rank < 4; rank++) begin
+      if (rank == 0) intent[job_queue.size()] = -1;
+      queue_job(JOB_ONE_POINT, p_x, p_y, 0, 0, rank);
+    end
+
+    // Ten near particles, all confirmed, and two at one distance to test the index order
+    p_x = 200 * 32;
+    p_y = 40 * 32;
+    near_index.delete();
+    for (int n = 0; n < 10; n++) begin
+      c = add_particle(ROLE_K1, p_x + offsets_x[n], p_y + offsets_y[n]);
+      near_index.push_back(c);
+      void'(add_particle(ROLE_K2, p_x + 2 * offsets_x[n] + 20, p_y + 2 * offsets_y[n]));
+    end
+    for (int rank = 0; rank < 4; rank++) begin
+      if (rank == 0) intent[job_queue.size()] = near_index[0];
+      queue_job(JOB_ONE_POINT, p_x, p_y, 0, 0, rank);
+    end
+
+    // One particle exactly at rb and one just beyond, both confirmed
+    p_x = 100 * 32;
+    p_y = 150 * 32;
+    c   = add_particle(ROLE_K1, p_x - int_sqrt(rb_sq), p_y);
+    void'(add_particle(ROLE_K2, p_x - 2 * int_sqrt(rb_sq), p_y));
+    void'(add_particle(ROLE_K1, p_x, p_y + int_sqrt(rb_sq) + 1));
+    void'(add_particle(ROLE_K2, p_x, p_y + 2 * int_sqrt(rb_sq) + 2));
+    for (int rank = 0; rank < 4; rank++) begin
+      if (rank == 0) intent[job_queue.size()] = (longint'(int_sqrt(rb_sq)) ** 2 == rb_sq) ? c : -1;
+      queue_job(JOB_ONE_POINT, p_x, p_y, 0, 0, rank);
+    end
+
+    // Two one-point tracks 11 and 12 pixels from one confirmed particle
+    p_x = 240 * 32;
+    p_y = 150 * 32;
+    c   = add_particle(ROLE_K1, p_x, p_y);
+    void'(add_particle(ROLE_K2, p_x + 11 * 32, p_y));
+    void'(add_particle(ROLE_K2, p_x - 12 * 32, p_y));
+    intent[job_queue.size()] = c;
+    queue_job(JOB_ONE_POINT, p_x - 11 * 32, p_y, 0, 0, 0);
+    intent[job_queue.size()] = c;
+    queue_job(JOB_ONE_POINT, p_x + 12 * 32, p_y, 0, 0, 0);
+
+    // The nearer of two confirmed particles misses its continuation by more, so it wins only
+    // when max_cand keeps it alone
+    p_x = 180 * 32;
+    p_y = 220 * 32;
+    c   = add_particle(ROLE_K1, p_x + 4 * 32, p_y);
+    void'(add_particle(ROLE_K2, p_x + 8 * 32, p_y + 70));
+    near_index.delete();
+    near_index.push_back(c);
+    c = add_particle(ROLE_K1, p_x, p_y - 6 * 32);
+    void'(add_particle(ROLE_K2, p_x + 10, p_y - 12 * 32));
+    intent[job_queue.size()] = (scene.max_cand == 1) ? near_index[0] : c;
+    queue_job(JOB_ONE_POINT, p_x, p_y, 0, 0, 0);
+
+    // Established tracks aimed at the same particles
+    queue_job(JOB_ESTABLISHED, p_x - 11 * 32, p_y, 352, 0, 0);
+    queue_job(JOB_ESTABLISHED, 40 * 32, 40 * 32, 0, 256, 0);
+  endtask
+
+  // Build two frames of moving particles and the job list
   task automatic build_scene();
     int x_limit;
     int y_limit;
@@ -492,6 +607,9 @@ module apv_search_tb #(
     int slots[4];
     int t;
     int j;
+    real centre_x;
+    real centre_y;
+    real omega;
     job_t query;
 
     x_limit = 32 * (scene.width - 1);
@@ -506,30 +624,41 @@ module apv_search_tb #(
     ay      = new[n];
     ux      = new[n];
     uy      = new[n];
+    job_queue.delete();
+    intent.delete();
+    for (int role = 0; role < ROLES; role++) role_count[role] = 0;
 
-    // Motion of every true particle
+    // Motion of every true particle, random or a solid-body rotation
+    centre_x = real'(x_limit) / 2.0;
+    centre_y = real'(y_limit) / 2.0;
+    omega    = real'(scene.max_disp) / $sqrt(centre_x * centre_x + centre_y * centre_y);
     for (int i = 0; i < n; i++) begin
       ax[i] = $urandom_range(x_limit, 0);
       ay[i] = $urandom_range(y_limit, 0);
-      ux[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
-      uy[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
+      if (scene.rotating) begin
+        ux[i] = int'(-(real'(ay[i]) - centre_y) * omega);
+        uy[i] = int'((real'(ax[i]) - centre_x) * omega);
+      end else begin
+        ux[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
+        uy[i] = $urandom_range(2 * scene.max_disp, 0) - scene.max_disp;
+      end
     end
 
-    // Frames k, k+1 and k+2, with twins and extra strays
+    // Frames k+1 and k+2, with twins and extra strays
     for (int role = 0; role < ROLES; role++) begin
-      role_count[role] = 0;
       for (int i = 0; i < n + scene.extras && role_count[role] < STORE_WORDS; i++) begin
         int x;
         int y;
         if (i < n) begin
-          x = ax[i] + role * ux[i] +
+          x = ax[i] + (role + 1) * ux[i] +
               ((role == ROLE_K2) ? $urandom_range(2 * scene.noise, 0) - scene.noise : 0);
-          y = ay[i] + role * uy[i] +
+          y = ay[i] + (role + 1) * uy[i] +
               ((role == ROLE_K2) ? $urandom_range(2 * scene.noise, 0) - scene.noise : 0);
         end else begin
           x = $urandom_range(x_limit, 0);
           y = $urandom_range(y_limit, 0);
         end
+        if (x < 0 || x > x_limit || y < 0 || y > y_limit) continue;
         if (role_count[role] > 0 && pct_hit(scene.twin_pct) != 0) begin
           j = $urandom_range(role_count[role] - 1, 0);
           x = part_x[role][j];
@@ -537,25 +666,17 @@ module apv_search_tb #(
         end
         part_x[role][role_count[role]] = place_axis(x, x_limit);
         part_y[role][role_count[role]] = place_axis(y, y_limit);
-        part_amp[role][role_count[role]] = $urandom_range(1023, 0);
-        part_sat[role][role_count[role]] = 1'($urandom_range(9, 0) == 0);
-        part_fallback[role][role_count[role]] = 1'($urandom_range(9, 0) == 0);
         role_count[role]++;
       end
       shuffle_role(role);
     end
-    for (int i = 0; i < role_count[ROLE_K]; i++) begin
-      part_linked[i] = 1'(pct_hit(scene.linked_pct));
-    end
 
-    // Track jobs follow true particles, strays point anywhere including out of the frame
-    job_queue.delete();
+    // Established jobs follow true particles, strays point anywhere including out of the frame
     for (int t_index = 0; t_index < scene.tracks + scene.stray_tracks; t_index++) begin
       query       = '0;
-      query.kind  = JOB_TRACK;
-      query.track = TRK_W'(t_index);
+      query.kind  = JOB_ESTABLISHED;
       query.round = ROUND_W'($urandom_range(2, 0));
-      query.rank  = RANK_W'(($urandom_range(3, 0) == 0) ? $urandom_range(3, 0) : 0);
+      query.rank  = pick_rank();
       if (t_index < scene.tracks) begin
         j = t_index % n;
         query.px = POS_W'(clamp(ax[j], 0, x_limit));
@@ -565,7 +686,7 @@ module apv_search_tb #(
         query.vy =
             VEL_W'(clamp(uy[j] + $urandom_range(2 * scene.noise, 0) - scene.noise, -1023, 1023));
         if (pct_hit(scene.exact_pct) != 0) begin
-          exact_track(query, x_limit, y_limit);
+          exact_track(query);
         end
       end else begin
         if ($urandom_range(1, 0) != 0) begin
@@ -583,21 +704,34 @@ module apv_search_tb #(
       job_queue.push_back(query);
     end
 
-    // Birth queries at frame-(k+1) particles, mixed in at random places
-    for (int b = 0; b < scene.births; b++) begin
-      query          = '0;
-      query.kind     = JOB_BIRTH;
-      j              = $urandom_range(role_count[ROLE_K1] - 1, 0);
-      query.particle = PART_W'(j);
-      query.px       = POS_W'(part_x[ROLE_K1][j]);
-      query.py       = POS_W'(part_y[ROLE_K1][j]);
-      if (pct_hit(scene.exact_pct) != 0) begin
-        exact_birth(query, x_limit, y_limit);
+    // One-point jobs at frame-k positions of true particles and anywhere, mixed in at random
+    for (int b = 0; b < scene.one_points + scene.stray_one_points; b++) begin
+      query       = '0;
+      query.kind  = JOB_ONE_POINT;
+      query.round = ROUND_W'($urandom_range(2, 0));
+      query.rank  = pick_rank();
+      if (b < scene.one_points) begin
+        j        = b % n;
+        query.px = POS_W'(clamp(ax[j], 0, x_limit));
+        query.py = POS_W'(clamp(ay[j], 0, y_limit));
+      end else begin
+        query.px = POS_W'($urandom_range(x_limit, 0));
+        query.py = POS_W'($urandom_range(y_limit, 0));
       end
-      job_queue.insert($urandom_range(job_queue.size(), 0), query);
+      if (pct_hit(scene.exact_pct) != 0) begin
+        exact_one_point(query);
+      end
+      if (scene.tracks + scene.stray_tracks == 0) begin
+        job_queue.push_back(query);
+      end else begin
+        job_queue.insert($urandom_range(job_queue.size(), 0), query);
+      end
     end
+    for (int q = 0; q < job_queue.size(); q++) job_queue[q].track = TRK_W'(q);
 
-    // Slots in a random order, the spare one holding a frame of its own
+    if (scene.directed) build_directed();
+
+    // Slots in a random order, the two spare ones holding frames of their own
     slots = '{0, 1, 2, 3};
     for (int i = 3; i > 0; i--) begin
       j        = $urandom_range(i, 0);
@@ -608,25 +742,52 @@ module apv_search_tb #(
     for (int role = 0; role < ROLES; role++) begin
       role_slot[role] = slots[role];
       write_slot(slots[role], role, role_count[role]);
+      sort_role(role);
     end
-    write_slot(slots[3], ROLE_K1, role_count[ROLE_K1] / 2);
+    write_slot(slots[2], ROLE_K1, role_count[ROLE_K1] / 2);
+    write_slot(slots[3], ROLE_K2, role_count[ROLE_K2] / 3);
 
     ctx          = '0;
     ctx.frame_k  = FRAME_W'($urandom());
-    ctx.slot_k   = SLOT_W'(role_slot[ROLE_K]);
+    ctx.slot_k   = SLOT_W'(slots[3]);
     ctx.slot_k1  = SLOT_W'(role_slot[ROLE_K1]);
     ctx.slot_k2  = SLOT_W'(role_slot[ROLE_K2]);
     ctx.width    = DIM_W'(scene.width);
     ctx.height   = DIM_W'(scene.height);
     ctx.r1_sq    = DIST_W'(r1_sq);
     ctx.r2_sq    = DIST_W'(r2_sq);
-    ctx.rb_sq    = BIRTH_DIST_W'(rb_sq);
+    ctx.rb_sq    = DIST_W'(rb_sq);
     ctx.max_cand = 3'(scene.max_cand);
     ctx.empty_k2 = scene.empty_k2;
   endtask
 
-  // Answer store requests two cycles after acceptance
+  // Grant one port per slot and head array or record bank in a cycle, as the store does,
+  // with the first port after a rotating pointer winning
+  function automatic bit same_ram(input ps_req_t a, input ps_req_t b);
+    return a.slot == b.slot && a.op == b.op
+        && (a.op == PS_HEAD || a.addr[PS_BANK_BITS-1:0] == b.addr[PS_BANK_BITS-1:0]);
+  endfunction
+
+  always_comb begin
+    int port;
+    int other;
+    ps_req_ready = offer_ready_r;
+    for (int step = 0; step < PS_LANES; step++) begin
+      port = (conflict_turn_r + step) % PS_LANES;
+      if (!(ps_req_valid[port] && ps_req_ready[port])) continue;
+      for (int later = step + 1; later < PS_LANES; later++) begin
+        other = (conflict_turn_r + later) % PS_LANES;
+        if (ps_req_valid[other] && same_ram(ps_req[port], ps_req[other])) begin
+          ps_req_ready[other] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Answer store requests a fixed latency after acceptance
   always @(posedge clk) begin
+    logic    [PS_LANES-1:0] next_valid;
+    ps_rsp_t [PS_LANES-1:0] next_data;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       ps_rsp_t data;
       data = ps_rsp_t'($bits(ps_rsp_t)'({$urandom(), $urandom()}));
@@ -637,56 +798,54 @@ module apv_search_tb #(
         addr = int'(ps_req[lane].addr);
         reads[lane]++;
         read_kinds[ps_req[lane].op]++;
-        if (slot != role_slot[ROLE_K] && slot != role_slot[ROLE_K1] && slot != role_slot[ROLE_K2]) begin
-          fail($sformatf("lane %0d read slot %0d, which holds no frame of this linking", lane, slot
+        if (slot != role_slot[(lane<PS_LANES/2)?ROLE_K1 : ROLE_K2]) begin
+          fail($sformatf("port %0d read slot %0d, which is not the frame of that port", lane, slot
                ));
         end
         if (scene.empty_k2 && slot == role_slot[ROLE_K2]) begin
           fail($sformatf("lane %0d read frame k+2, which stands in empty", lane));
         end
-        unique case (ps_req[lane].op)
-          PS_HEAD: begin
-            if ((addr & ((1 << BINX_W) - 1)) >= bins_x || (addr >> BINX_W) >= bins_y) begin
-              fail($sformatf(
-                   "lane %0d head read of bin (%0d, %0d) outside the frame",
-                   lane,
-                   addr & ((1 << BINX_W) - 1),
-                   addr >> BINX_W
-                   ));
-            end
-            data.head = head_mem[slot][addr];
+        if (ps_req[lane].op == PS_HEAD) begin
+          if ((addr & ((1 << BINX_W) - 1)) >= bins_x || (addr >> BINX_W) >= bins_y) begin
+            fail($sformatf(
+                 "lane %0d head read of bin (%0d, %0d) outside the frame",
+                 lane,
+                 addr & ((1 << BINX_W) - 1),
+                 addr >> BINX_W
+                 ));
           end
-          PS_REC: begin
-            if (addr >= slot_count[slot]) begin
-              fail($sformatf(
-                   "lane %0d record read %0d beyond the %0d stored", lane, addr, slot_count[slot]));
-            end
-            data.rec = rec_mem[slot][addr];
+          data.head = head_mem[slot][addr];
+        end else begin
+          if (addr >= slot_count[slot]) begin
+            fail($sformatf(
+                 "lane %0d record read %0d beyond the %0d stored", lane, addr, slot_count[slot]));
           end
-          PS_LINKED: begin
-            if (slot != role_slot[ROLE_K] || addr >= slot_count[slot]) begin
-              fail($sformatf("lane %0d linked read slot %0d index %0d", lane, slot, addr));
-            end
-            data.linked = linked_mem[slot][addr];
-          end
-          default: fail($sformatf("lane %0d sent a write request", lane));
-        endcase
+          data.rec = rec_mem[slot][addr];
+        end
       end
-      stage0_valid[lane] <= rst_n && ps_req_valid[lane] && ps_req_ready[lane];
-      stage0_data[lane]  <= data;
-      stage1_valid[lane] <= rst_n && stage0_valid[lane];
-      stage1_data[lane]  <= stage0_data[lane];
-      ps_req_ready[lane] <= 1'(pct_hit(scene.store_ready_pct));
+      next_valid[lane] = rst_n && ps_req_valid[lane] && ps_req_ready[lane];
+      next_data[lane]  = data;
+      offer_ready_r[lane] <= 1'(pct_hit(scene.store_ready_pct));
       if (rst_n && ps_req_valid[lane]) begin
         busy_cycles[lane]++;
       end
     end
+    conflict_turn_r <= (conflict_turn_r + 1) % PS_LANES;
+    if (rst_n && (ps_req_valid & offer_ready_r & ~ps_req_ready) != '0) begin
+      conflict_cycles++;
+    end
+    for (int stage = LATENCY - 1; stage > 0; stage--) begin
+      rsp_valid_pipe[stage] <= rst_n ? rsp_valid_pipe[stage-1] : '0;
+      rsp_data_pipe[stage]  <= rsp_data_pipe[stage-1];
+    end
+    rsp_valid_pipe[0] <= next_valid;
+    rsp_data_pipe[0]  <= next_data;
   end
 
-  assign ps_rsp_valid = stage1_valid;
-  assign ps_rsp       = stage1_data;
+  assign ps_rsp_valid = rsp_valid_pipe[LATENCY-1];
+  assign ps_rsp       = rsp_data_pipe[LATENCY-1];
 
-  // Offer queued jobs, each birth with a free tag
+  // Offer queued jobs
   always @(posedge clk) begin
     bit offer;
     cycle        <= cycle + 1;
@@ -697,10 +856,10 @@ module apv_search_tb #(
     if (rst_n && job_valid && job_ready) begin
       jobs_accepted++;
       if (first_job_cycle < 0) first_job_cycle = cycle;
-      if (job.kind == JOB_TRACK) begin
-        claim_exp[int'(job.track)] = expect_track(job);
+      if (job.kind == JOB_ESTABLISHED) begin
+        claim_exp[int'(job.track)] = expect_established(job);
       end else begin
-        birth_exp[int'(job.tag)] = expect_birth(job);
+        claim_exp[int'(job.track)] = expect_one_point(job);
       end
       job_valid <= 1'b0;
     end
@@ -708,31 +867,14 @@ module apv_search_tb #(
     if (abort) begin
       job_valid <= 1'b0;
     end else if (offer && !hold_jobs && job_queue.size() > 0 && pct_hit(scene.job_pct) != 0) begin
-      job_t next;
-      int   tag;
-      next = job_queue[0];
-      tag  = -1;
-      if (next.kind == JOB_BIRTH) begin
-        for (int t = 0; t < BIRTH_TAGS; t++) begin
-          if (!tag_busy[t] && tag < 0) tag = t;
-        end
-      end
-      if (next.kind == JOB_TRACK || tag >= 0) begin
-        if (tag >= 0) begin
-          next.tag      = JOB_TAG_W'(tag);
-          tag_busy[tag] = 1'b1;
-        end
-        void'(job_queue.pop_front());
-        job       <= next;
-        job_valid <= 1'b1;
-      end
+      job       <= job_queue.pop_front();
+      job_valid <= 1'b1;
     end
   end
 
-  // Check every result against the model
+  // Check every result against the reference
   always @(posedge clk) begin
     claim_ready <= 1'(pct_hit(scene.out_ready_pct));
-    birth_ready <= 1'(pct_hit(scene.out_ready_pct));
     if (rst_n && claim_valid && claim_ready) begin
       claims_seen++;
       last_result_cycle = cycle;
@@ -742,11 +884,13 @@ module apv_search_tb #(
         claim_exp_t want;
         want = claim_exp[int'(claim.track)];
         claim_exp.delete(int'(claim.track));
+        kind_seen[want.kind]++;
         if (want.has_cand) claims_with_cand++;
         if (claim.round != want.round || claim.rank != want.rank || claim.has_cand != want.has_cand
             || (want.has_cand && (claim.particle != want.particle || claim.key != want.key))) begin
           fail($sformatf(
-               "track %0d rank %0d: got has_cand %0d particle %0d key %0d, want %0d %0d %0d",
+               "%s track %0d rank %0d: got has_cand %0d particle %0d key 0x%0h, want %0d %0d 0x%0h",
+               (want.kind == JOB_ONE_POINT) ? "one-point" : "established",
                claim.track,
                claim.rank,
                claim.has_cand,
@@ -757,32 +901,17 @@ module apv_search_tb #(
                want.key
                ));
         end
-      end
-    end
-    if (rst_n && birth_valid && birth_ready) begin
-      births_seen++;
-      last_result_cycle = cycle;
-      if (!birth_exp.exists(int'(birth.tag))) begin
-        fail($sformatf("birth with tag %0d, which has no job in flight", birth.tag));
-      end else begin
-        birth_t want;
-        want = birth_exp[int'(birth.tag)];
-        birth_exp.delete(int'(birth.tag));
-        tag_busy[birth.tag] = 1'b0;
-        if (want.found) births_found++;
-        if (birth.found != want.found || (want.found && birth != want)) begin
-          fail($sformatf(
-               "birth tag %0d: got found %0d orphan %0d (%0d, %0d), want %0d %0d (%0d, %0d)",
-               birth.tag,
-               birth.found,
-               birth.orphan,
-               birth.ox,
-               birth.oy,
-               want.found,
-               want.orphan,
-               want.ox,
-               want.oy
-               ));
+        if (intent.exists(int'(claim.track))) begin
+          if ((intent[int'(claim.track)] < 0) ? want.has_cand
+              : (!want.has_cand || int'(want.particle) != intent[int'(claim.track)])) begin
+            fail($sformatf(
+                 "directed track %0d: reference gives %0d particle %0d, case wants %0d",
+                 claim.track,
+                 want.has_cand,
+                 want.particle,
+                 intent[int'(claim.track)]
+                 ));
+          end
         end
       end
     end
@@ -791,26 +920,19 @@ module apv_search_tb #(
   // Results must hold still under back-pressure
   logic   claim_held;
   claim_t claim_last;
-  logic   birth_held;
-  birth_t birth_last;
 
   always @(posedge clk) begin
     if (rst_n && !abort && claim_held && (!claim_valid || claim != claim_last)) begin
       fail("claim changed or vanished while held back");
     end
-    if (rst_n && !abort && birth_held && (!birth_valid || birth != birth_last)) begin
-      fail("birth changed or vanished while held back");
-    end
     claim_held <= rst_n && claim_valid && !claim_ready;
     claim_last <= claim;
-    birth_held <= rst_n && birth_valid && !birth_ready;
-    birth_last <= birth;
   end
 
   // A job in flight keeps the unit busy
   always @(negedge clk) begin
-    if (rst_n && (claim_exp.size() + birth_exp.size()) > 0 && idle) begin
-      fail($sformatf("idle with %0d results outstanding", claim_exp.size() + birth_exp.size()));
+    if (rst_n && claim_exp.size() > 0 && idle) begin
+      fail($sformatf("idle with %0d results outstanding", claim_exp.size()));
     end
   end
 
@@ -818,58 +940,59 @@ module apv_search_tb #(
   task automatic run_scenario(input scenario_t setting);
     longint start_cycle;
     longint limit;
+    longint span;
+    longint all_reads;
     int     errors_before;
     int     dropped;
     scene = setting;
     void'($urandom(scene.seed));
     errors_before = errors;
-    $display("[%0d] scenario %s: %0dx%0d, %0d particles, %0d tracks, %0d births, max_cand %0d",
-             cycle, scene.name, scene.width, scene.height, scene.particles + scene.extras,
-             scene.tracks + scene.stray_tracks, scene.births, scene.max_cand);
+    $display(
+        "[%0d] scenario %s: %0dx%0d, %0d particles, %0d established and %0d one-point jobs, max_cand %0d",
+        cycle, scene.name, scene.width, scene.height, scene.particles + scene.extras,
+        scene.tracks + scene.stray_tracks, scene.one_points + scene.stray_one_points,
+        scene.max_cand);
     build_scene();
-    $display("[%0d] scenario %s: r1_sq %0d r2_sq %0d rb_sq %0d, frames of %0d/%0d/%0d particles",
-             cycle, scene.name, r1_sq, r2_sq, rb_sq, role_count[0], role_count[1], role_count[2]);
+    $display(
+        "[%0d] scenario %s: r1_sq %0d r2_sq %0d rb_sq %0d, frames of %0d/%0d particles, %0d jobs",
+        cycle, scene.name, r1_sq, r2_sq, rb_sq, role_count[ROLE_K1], role_count[ROLE_K2],
+        job_queue.size());
     jobs_accepted     = 0;
     claims_seen       = 0;
-    births_seen       = 0;
-    births_found      = 0;
     claims_with_cand  = 0;
+    kind_seen         = '{0, 0};
     first_job_cycle   = -1;
     last_result_cycle = -1;
     dropped           = 0;
+    conflict_cycles   = 0;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       reads[lane]       = 0;
       busy_cycles[lane] = 0;
     end
-    for (int k = 0; k < 4; k++) read_kinds[k] = 0;
+    read_kinds  = '{0, 0};
     start_cycle = cycle;
-    limit       = 400 * longint'(job_queue.size()) + 2000;
+    limit       = 1000 * longint'(job_queue.size()) + 4000;
     hold_jobs   = 1'b0;
 
-    while (job_queue.size() > 0 || job_valid || claim_exp.size() > 0 || birth_exp.size() > 0) begin
+    while (job_queue.size() > 0 || job_valid || claim_exp.size() > 0) begin
       @(posedge clk);
       if (scene.abort_at > 0 && cycle - start_cycle == scene.abort_at) begin
         abort <= 1'b1;
         @(posedge clk);
         abort <= 1'b0;
         hold_jobs = 1'b1;
-        dropped   = claim_exp.size() + birth_exp.size();
+        dropped   = claim_exp.size();
         claim_exp.delete();
-        birth_exp.delete();
-        for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
         $display("[%0d] scenario %s: abort dropped %0d jobs in flight", cycle, scene.name, dropped);
-        repeat (4) @(posedge clk);
-        if (!idle) fail("not idle four cycles after abort");
+        repeat (LATENCY + 2) @(posedge clk);
+        if (!idle) fail("not idle after abort and the store latency");
         hold_jobs = 1'b0;
       end
       if (scene.reset_at > 0 && cycle - start_cycle == scene.reset_at) begin
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
-        dropped = claim_exp.size() + birth_exp.size();
+        dropped = claim_exp.size();
         claim_exp.delete();
-        birth_exp.delete();
-        for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
-        if (job_valid && job.kind == JOB_BIRTH) tag_busy[job.tag] = 1'b1;
         rst_n <= 1'b1;
         $display("[%0d] scenario %s: reset dropped %0d jobs in flight", cycle, scene.name, dropped);
         @(posedge clk);
@@ -877,93 +1000,156 @@ module apv_search_tb #(
       end
       if (cycle - start_cycle > limit) begin
         fail($sformatf(
-             "time-out with %0d queued, %0d claims and %0d births outstanding",
+             "time-out with %0d queued and %0d claims outstanding",
              job_queue.size(),
-             claim_exp.size(),
-             birth_exp.size()
+             claim_exp.size()
              ));
         break;
       end
-      if ((cycle - start_cycle) % 20000 == 0) begin
-        $display("[%0d] scenario %s: %0d jobs accepted, %0d claims and %0d births checked", cycle,
-                 scene.name, jobs_accepted, claims_seen, births_seen);
+      if ((cycle - start_cycle) % 50000 == 0) begin
+        $display("[%0d] scenario %s: %0d jobs accepted, %0d claims checked", cycle, scene.name,
+                 jobs_accepted, claims_seen);
       end
     end
 
     repeat (4) @(posedge clk);
     if (!idle) fail("not idle after the last result");
     $display(
-        "[%0d] scenario %s: %0d claims (%0d with a candidate), %0d births (%0d found), %0d errors",
-        cycle, scene.name, claims_seen, claims_with_cand, births_seen, births_found,
-        errors - errors_before);
-    $display("[%0d] scenario %s: reads head %0d rec %0d linked %0d, lane busy %0d/%0d cycles",
-             cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], read_kinds[PS_LINKED],
-             busy_cycles[0], busy_cycles[1]);
+        "[%0d] scenario %s: %0d claims (%0d established, %0d one-point, %0d with a candidate), %0d errors",
+        cycle, scene.name, claims_seen, kind_seen[JOB_ESTABLISHED], kind_seen[JOB_ONE_POINT],
+        claims_with_cand, errors - errors_before);
+    all_reads = 0;
+    for (int port = 0; port < PS_LANES; port++) all_reads += reads[port];
+    $display(
+        "[%0d] scenario %s: reads head %0d rec %0d, port requests held %0d/%0d/%0d/%0d cycles, %0d conflict cycles",
+        cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], busy_cycles[0], busy_cycles[1],
+        busy_cycles[2], busy_cycles[3], conflict_cycles);
     if (scene.measure && first_job_cycle >= 0) begin
+      span = last_result_cycle - first_job_cycle + 1;
       $display(
-          "[%0d] scenario %s: MEASURE %0d jobs in %0d cycles, %.2f cycles per job, %.2f reads per job",
-          cycle, scene.name, claims_seen + births_seen, last_result_cycle - first_job_cycle + 1,
-          real'(last_result_cycle - first_job_cycle + 1) / real'(claims_seen + births_seen),
-          real'(reads[0] + reads[1]) / real'(claims_seen + births_seen));
+          "[%0d] scenario %s: MEASURE %0d jobs in %0d cycles, %.2f cycles per job, %.2f reads per job (k+1 %0d, k+2 %0d)",
+          cycle, scene.name, claims_seen, span, real'(span) / real'(claims_seen),
+          real'(all_reads) / real'(claims_seen), reads[0] + reads[1], reads[2] + reads[3]);
     end
   endtask
 
   function automatic scenario_t base_scenario(input string name, input int unsigned seed);
     scenario_t s;
-    s.name            = name;
-    s.seed            = seed;
-    s.width           = 160;
-    s.height          = 96;
-    s.r1              = 7'h14;
-    s.r2              = 7'h0A;
-    s.rb              = 7'h22;
-    s.max_cand        = 4;
-    s.particles       = 120;
-    s.extras          = 30;
-    s.max_disp        = 320;
-    s.noise           = 40;
-    s.tracks          = 120;
-    s.stray_tracks    = 40;
-    s.births          = 60;
-    s.edge_pct        = 20;
-    s.twin_pct        = 5;
-    s.linked_pct      = 30;
-    s.store_ready_pct = 70;
-    s.out_ready_pct   = 60;
-    s.job_pct         = 80;
-    s.exact_pct       = 15;
-    s.abort_at        = 0;
-    s.reset_at        = 0;
-    s.empty_k2        = 1'b0;
-    s.measure         = 1'b0;
+    s.name             = name;
+    s.seed             = seed;
+    s.width            = 160;
+    s.height           = 96;
+    s.r1               = 7'h14;
+    s.r2               = 7'h0A;
+    s.rb               = 7'h22;
+    s.max_cand         = 4;
+    s.particles        = 120;
+    s.extras           = 30;
+    s.max_disp         = 320;
+    s.noise            = 40;
+    s.tracks           = 120;
+    s.stray_tracks     = 40;
+    s.one_points       = 60;
+    s.stray_one_points = 20;
+    s.rank_pct         = 25;
+    s.fixed_rank       = -1;
+    s.edge_pct         = 20;
+    s.twin_pct         = 5;
+    s.store_ready_pct  = 70;
+    s.out_ready_pct    = 60;
+    s.job_pct          = 80;
+    s.exact_pct        = 15;
+    s.abort_at         = 0;
+    s.reset_at         = 0;
+    s.empty_k2         = 1'b0;
+    s.rotating         = 1'b0;
+    s.directed         = 1'b0;
+    s.measure          = 1'b0;
+    return s;
+  endfunction
+
+  // Full frame at the linking-time density: 0.00625 particles per pixel, rotation up to 20 pixels
+  function automatic scenario_t density_scenario(input string name, input int unsigned seed);
+    scenario_t s;
+    s                  = base_scenario(name, seed);
+    s.width            = 1280;
+    s.height           = 1024;
+    s.particles        = 8192;
+    s.extras           = 0;
+    s.max_disp         = 640;
+    s.noise            = 0;
+    s.rotating         = 1'b1;
+    s.tracks           = 0;
+    s.stray_tracks     = 0;
+    s.one_points       = 0;
+    s.stray_one_points = 0;
+    s.fixed_rank       = 0;
+    s.edge_pct         = 0;
+    s.twin_pct         = 0;
+    s.exact_pct        = 0;
+    s.store_ready_pct  = 100;
+    s.out_ready_pct    = 100;
+    s.job_pct          = 100;
+    s.measure          = 1'b1;
     return s;
   endfunction
 
   initial begin
     scenario_t s;
-    errors       = 0;
-    cycle        = 0;
-    reset_cycles = 0;
-    rst_n        = 1'b0;
-    abort        = 1'b0;
-    hold_jobs    = 1'b1;
-    job_valid    = 1'b0;
-    job          = '0;
-    ctx          = '0;
-    claim_ready  = 1'b0;
-    birth_ready  = 1'b0;
-    scene        = base_scenario("reset", 32'd1);
-    for (int t = 0; t < BIRTH_TAGS; t++) tag_busy[t] = 1'b0;
+    errors          = 0;
+    cycle           = 0;
+    reset_cycles    = 0;
+    rst_n           = 1'b0;
+    abort           = 1'b0;
+    hold_jobs       = 1'b1;
+    job_valid       = 1'b0;
+    job             = '0;
+    ctx             = '0;
+    claim_ready     = 1'b0;
+    conflict_turn_r = 0;
+    scene           = base_scenario("reset", 32'd1);
+    $display("apv_search_tb: %0d contexts per lane, store latency %0d", CONTEXTS, LATENCY);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // Dense small frame, r1 at 7.5 pixels, bin edges, twins and border tracks
-    s           = base_scenario("edges_r1_7p5", 32'h0ED6E5);
+    // Hand-placed one-point cases at rb = 24 pixels, for every max_cand
+    for (int cap = 1; cap <= 4; cap++) begin
+      s = base_scenario($sformatf("one_point_directed_cap%0d", cap), 32'h0D1 + cap);
+      s.width = 320;
+      s.height = 256;
+      s.rb = 7'h24;
+      s.max_cand = cap;
+      s.particles = 0;
+      s.extras = 0;
+      s.tracks = 0;
+      s.stray_tracks = 0;
+      s.one_points = 0;
+      s.stray_one_points = 0;
+      s.directed = 1'b1;
+      run_scenario(s);
+    end
+
+    // Both kinds mixed, bin edges, twins and border tracks
+    s           = base_scenario("mixed_edges", 32'h0ED6E5);
     s.r1        = 7'h17;
     s.edge_pct  = 35;
     s.twin_pct  = 10;
     s.particles = 160;
+    run_scenario(s);
+
+    // Crowded one-point searches at rb = 24 pixels, where the cap of 8 near particles binds
+    s                  = base_scenario("one_point_crowded", 32'h0C7A);
+    s.rb               = 7'h24;
+    s.particles        = 400;
+    s.max_disp         = 200;
+    s.noise            = 60;
+    s.r2               = 7'h0F;
+    s.tracks           = 0;
+    s.stray_tracks     = 0;
+    s.one_points       = 200;
+    s.stray_one_points = 60;
+    s.rank_pct         = 50;
     run_scenario(s);
 
     // One candidate per track
@@ -972,14 +1158,19 @@ module apv_search_tb #(
     s.r1       = 7'h17;
     run_scenario(s);
 
-    // Frame not a whole number of bins, circles over every border
-    s              = base_scenario("odd_frame", 32'h0DDF);
+    // Two and three candidates, frame not a whole number of bins
+    s              = base_scenario("odd_frame_cap2", 32'h0DDF);
     s.width        = 100;
     s.height       = 72;
     s.particles    = 90;
     s.stray_tracks = 80;
     s.r1           = 7'h17;
-    s.max_cand     = 3;
+    s.max_cand     = 2;
+    run_scenario(s);
+
+    s          = base_scenario("cap3", 32'h0CA3);
+    s.max_cand = 3;
+    s.rb       = 7'h24;
     run_scenario(s);
 
     // Tiny radii, including a zero squared radius for r2
@@ -990,16 +1181,6 @@ module apv_search_tb #(
     s.max_cand = 2;
     s.twin_pct = 20;
     s.noise    = 0;
-    run_scenario(s);
-
-    // Crowded births that need more than one pass over the orphans
-    s            = base_scenario("crowded_births", 32'h0B1A7);
-    s.particles  = 300;
-    s.linked_pct = 70;
-    s.rb         = 7'h27;
-    s.r2         = 7'h07;
-    s.births     = 200;
-    s.tracks     = 40;
     run_scenario(s);
 
     // Full back-pressure mix and an abort in mid-flight
@@ -1024,32 +1205,42 @@ module apv_search_tb #(
     s = base_scenario("after_abort", 32'h0AF7);
     run_scenario(s);
 
-    // Realistic density on a full frame, store and outputs always ready
-    s                 = base_scenario("density_full", 32'h0DE5);
-    s.width           = 1280;
-    s.height          = 1024;
-    s.particles       = 8192;
-    s.extras          = 0;
-    s.max_disp        = 452;
-    s.noise           = 16;
-    s.tracks          = 8192;
-    s.stray_tracks    = 0;
-    s.births          = 0;
-    s.edge_pct        = 0;
-    s.twin_pct        = 0;
-    s.exact_pct       = 0;
-    s.store_ready_pct = 100;
-    s.out_ready_pct   = 100;
-    s.job_pct         = 100;
-    s.measure         = 1'b1;
+    // Random scenes with heavy store back-pressure
+    for (int n = 0; n < 3; n++) begin
+      s                 = base_scenario($sformatf("random_%0d", n), 32'h5EED0 + n);
+      s.max_cand        = 1 + n;
+      s.store_ready_pct = 35 + 20 * n;
+      s.out_ready_pct   = 50;
+      s.rank_pct        = 40;
+      s.rb              = 7'h20 + 7'(2 * n);
+      run_scenario(s);
+    end
+
+    // Start of a run: 8,192 one-point tracks at rank 0
+    s            = density_scenario("density_one_point", 32'h0DE7);
+    s.one_points = 8192;
     run_scenario(s);
 
-    // Same density with a store port free three cycles in four
-    s.name            = "density_contended";
-    s.seed            = 32'h0DE6;
+    // Re-searches after an eviction
+    s            = density_scenario("density_one_point_rank1", 32'h0DE8);
+    s.one_points = 2048;
+    s.fixed_rank = 1;
+    run_scenario(s);
+
+    // Steady linking: 8,192 established tracks
+    s        = density_scenario("density_established", 32'h0DE5);
+    s.tracks = 8192;
+    s.noise  = 16;
+    run_scenario(s);
+
+    // Both kinds with the store port free three cycles in four
+    s                 = density_scenario("density_contended", 32'h0DE6);
     s.tracks          = 2048;
-    s.births          = 256;
+    s.one_points      = 512;
+    s.fixed_rank      = -1;
     s.store_ready_pct = 75;
+    s.out_ready_pct   = 80;
+    s.measure         = 1'b0;
     run_scenario(s);
 
     if (errors == 0) begin

@@ -8,6 +8,7 @@ SEARCH_RTL := \
 	rtl/common/apv_skid.sv \
 	rtl/search/apv_search_pkg.sv \
 	rtl/search/apv_search_arb.sv \
+	rtl/search/apv_search_queue.sv \
 	rtl/search/apv_search_isqrt.sv \
 	rtl/search/apv_search_dist.sv \
 	rtl/search/apv_search_rank.sv \
