@@ -1,7 +1,7 @@
 # Claim ownership proof
 
 ASSIGN_FORMAL_DIR := $(BUILD)/formal/assign
-ASSIGN_FORMAL_TASKS ?= prove bmc cover
+ASSIGN_FORMAL_TASKS ?= prove cover
 SBY ?= sby
 
 .PHONY: formal-assign

@@ -7,13 +7,22 @@ module apv_assign_tb;
 
   parameter int unsigned MAX_TRACKS = 64;
   parameter int unsigned MAX_PARTICLES = 64;
+  parameter int unsigned TRACKS_PER_WORD = 8;
   parameter int unsigned SCENARIOS = 40;
   parameter int unsigned ORDERS = 4;
 
   localparam int unsigned MAX_CAND = 4;
-  localparam int unsigned KEY_NO_MATCH = 65536;
+  localparam int unsigned KEY_NO_MATCH = 1 << 20;
+  localparam int unsigned KEY_ONE_POINT = 1 << 21;
   localparam int unsigned R1_SQ_MAX = 57600;
-  localparam int unsigned KEY_MAX = KEY_NO_MATCH + R1_SQ_MAX;
+  localparam int unsigned RB_SQ_MAX = 589824;
+  localparam int unsigned KEY_ESTABLISHED_MAX = KEY_NO_MATCH + R1_SQ_MAX;
+  localparam int unsigned KEY_ONE_POINT_MAX = KEY_ONE_POINT + RB_SQ_MAX;
+
+  // One-point keys at 11, 12 and 24 pixels, in (1/32 px)^2
+  localparam int unsigned KEY_AT_11PX = KEY_ONE_POINT + 123904;
+  localparam int unsigned KEY_AT_12PX = KEY_ONE_POINT + 147456;
+  localparam int unsigned KEY_AT_24PX = KEY_ONE_POINT + 589824;
 
   logic                      clk;
   logic                      rst_n;
@@ -24,6 +33,7 @@ module apv_assign_tb;
   logic                      claim_ready;
   claim_t                    claim;
   logic                      applied;
+  logic        [COUNT_W-1:0] held_count;
   logic                      lookup_valid;
   logic                      lookup_ready;
   lookup_req_t               lookup;
@@ -60,8 +70,9 @@ module apv_assign_tb;
   bit                        model_pend3      [   MAX_TRACKS];
 
   apv_assign #(
-      .MAX_TRACKS   (MAX_TRACKS),
-      .MAX_PARTICLES(MAX_PARTICLES)
+      .MAX_TRACKS     (MAX_TRACKS),
+      .MAX_PARTICLES  (MAX_PARTICLES),
+      .TRACKS_PER_WORD(TRACKS_PER_WORD)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -72,6 +83,7 @@ module apv_assign_tb;
       .o_claim_ready     (claim_ready),
       .i_claim           (claim),
       .o_applied         (applied),
+      .o_held_count      (held_count),
       .i_lookup_valid    (lookup_valid),
       .o_lookup_ready    (lookup_ready),
       .i_lookup          (lookup),
@@ -141,24 +153,48 @@ module apv_assign_tb;
     end
   endfunction
 
-  // Draw a key of the requested style
+  function automatic int unsigned model_held();
+    int unsigned count = 0;
+    for (int part = 0; part < int'(particles); part++) count += int'(model_valid[part]);
+    return count;
+  endfunction
+
+  // Build one claim
+  function automatic claim_t make_claim(input int unsigned track, input int unsigned round,
+                                        input int unsigned rank, input int unsigned part,
+                                        input int unsigned key);
+    claim_t request = '0;
+    request.track = TRK_W'(track);
+    request.round = ROUND_W'(round);
+    request.rank = RANK_W'(rank);
+    request.has_cand = 1'b1;
+    request.particle = PART_W'(part);
+    request.key = KEY_W'(key);
+    return request;
+  endfunction
+
+  // Draw a key of the requested style: established matched, established without a match at
+  // the largest r1, established without a match, or one-point
   function automatic int unsigned draw_key(input int unsigned style);
     case (style)
       0: return $urandom_range(7);
-      1: return KEY_MAX;
+      1: return KEY_ESTABLISHED_MAX;
       2: return KEY_NO_MATCH + $urandom_range(R1_SQ_MAX);
-      default: return $urandom_range(KEY_MAX);
+      3: return KEY_ONE_POINT + $urandom_range(RB_SQ_MAX);
+      default: return $urandom_range(R1_SQ_MAX);
     endcase
   endfunction
 
-  // Build ranked candidate lists for a scenario
+  // Build ranked candidate lists for a scenario, one-point and established tracks mixed
   task automatic make_scenario(input int unsigned style);
     int unsigned density;
     particles = (style == 1) ? $urandom_range(3, 1) : $urandom_range(MAX_PARTICLES, 1);
     density   = $urandom_range(100, 30);
     for (int track = 0; track < MAX_TRACKS; track++) begin
       int unsigned count;
+      bit          one_point;
       active[track] = ($urandom_range(99) < density);
+      one_point = ($urandom_range(3) == 0);
       count = $urandom_range(MAX_CAND);
       if (count > particles) count = particles;
       cand_count[track] = active[track] ? count : 0;
@@ -171,11 +207,15 @@ module apv_assign_tb;
             if (cand_particle[track][other] == cand_particle[track][rank]) fresh = 1'b0;
           end
         end while (!fresh);
-        case (style)
-          2: cand_key[track][rank] = draw_key($urandom_range(1) == 0 ? 1 : 2);
-          3: cand_key[track][rank] = draw_key(0);
-          default: cand_key[track][rank] = draw_key($urandom_range(3));
-        endcase
+        if (one_point) begin
+          cand_key[track][rank] = (style == 3) ? KEY_ONE_POINT + $urandom_range(7) : draw_key(3);
+        end else begin
+          case (style)
+            2: cand_key[track][rank] = draw_key($urandom_range(1) + 1);
+            3: cand_key[track][rank] = draw_key(0);
+            default: cand_key[track][rank] = draw_key($urandom_range(4));
+          endcase
+        end
       end
 
       // Rank by (key, particle index)
@@ -206,6 +246,7 @@ module apv_assign_tb;
     start = cycle;
     @(negedge clk);
     clear_valid = 1'b0;
+    if (held_count != '0) fail($sformatf("held count %0d after a clear", held_count));
     while (!clear_done) begin
       if (claim_ready) fail("claim ready while clearing");
       @(negedge clk);
@@ -252,7 +293,7 @@ module apv_assign_tb;
     end
   endtask
 
-  // One look-up, its response checked two cycles after acceptance
+  // One look-up, its response checked LOOKUP_LATENCY cycles after acceptance
   task automatic do_lookup(input lookup_kind_e kind, input int unsigned index,
                            output lookup_rsp_t rsp);
     int unsigned accepted;
@@ -267,59 +308,74 @@ module apv_assign_tb;
     accepted = cycle;
     @(negedge clk);
     lookup_valid = 1'b0;
-    if (lookup_rsp_valid) fail("look-up response one cycle after acceptance");
-    @(negedge clk);
+    repeat (LOOKUP_LATENCY - 1) begin
+      if (lookup_rsp_valid) fail("look-up response ahead of its latency");
+      @(negedge clk);
+    end
     if (!lookup_rsp_valid || (cycle != accepted + LOOKUP_LATENCY)) begin
       fail($sformatf("look-up response missing %0d cycles after acceptance", LOOKUP_LATENCY));
     end
     rsp = lookup_rsp;
   endtask
 
-  task automatic check_states(input string where);
+  task automatic check_state(input string where, input int unsigned track);
     lookup_rsp_t rsp;
+    do_lookup(LOOKUP_STATE, track, rsp);
+    checks++;
+    if ((int'(rsp.state.rank) != int'(model_rank[track])) || (rsp.state.holds != model_holds[track])
+        || (rsp.state.pend2 != model_pend2[track]) || (rsp.state.pend3 != model_pend3[track])) begin
+      fail($sformatf(
+           "%s: track %0d state rank %0d holds %0b pend %0b%0b, model %0d %0b %0b%0b",
+           where,
+           track,
+           rsp.state.rank,
+           rsp.state.holds,
+           rsp.state.pend2,
+           rsp.state.pend3,
+           model_rank[track],
+           model_holds[track],
+           model_pend2[track],
+           model_pend3[track]
+           ));
+    end
+  endtask
+
+  task automatic check_states(input string where);
     for (int track = 0; track < MAX_TRACKS; track++) begin
-      if (!active[track]) continue;
-      do_lookup(LOOKUP_STATE, track, rsp);
-      checks++;
-      if ((int'(rsp.state.rank) != int'(model_rank[track])) || (rsp.state.holds != model_holds[track])
-          || (rsp.state.pend2 != model_pend2[track]) || (rsp.state.pend3 != model_pend3[track])) begin
-        fail($sformatf(
-             "%s: track %0d state rank %0d holds %0b pend %0b%0b, model %0d %0b %0b%0b",
-             where,
-             track,
-             rsp.state.rank,
-             rsp.state.holds,
-             rsp.state.pend2,
-             rsp.state.pend3,
-             model_rank[track],
-             model_holds[track],
-             model_pend2[track],
-             model_pend3[track]
-             ));
-      end
+      if (active[track]) check_state(where, track);
+    end
+  endtask
+
+  task automatic check_holder(input string where, input int unsigned part);
+    lookup_rsp_t rsp;
+    do_lookup(LOOKUP_HOLDER, part, rsp);
+    checks++;
+    if ((rsp.claim.valid != model_valid[part]) || (model_valid[part]
+        && ((int'(rsp.claim.holder) != int'(model_holder[part]))
+            || (int'(rsp.claim.key) != int'(model_key[part]))))) begin
+      fail($sformatf(
+           "%s: particle %0d entry %0b/%0d/%0d, model %0b/%0d/%0d",
+           where,
+           part,
+           rsp.claim.valid,
+           rsp.claim.holder,
+           rsp.claim.key,
+           model_valid[part],
+           model_holder[part],
+           model_key[part]
+           ));
     end
   endtask
 
   task automatic check_holders(input string where);
-    lookup_rsp_t rsp;
-    for (int part = 0; part < int'(particles); part++) begin
-      do_lookup(LOOKUP_HOLDER, part, rsp);
-      checks++;
-      if ((rsp.claim.valid != model_valid[part]) || (model_valid[part]
-          && ((int'(rsp.claim.holder) != int'(model_holder[part]))
-              || (int'(rsp.claim.key) != int'(model_key[part]))))) begin
-        fail($sformatf(
-             "%s: particle %0d entry %0b/%0d/%0d, model %0b/%0d/%0d",
-             where,
-             part,
-             rsp.claim.valid,
-             rsp.claim.holder,
-             rsp.claim.key,
-             model_valid[part],
-             model_holder[part],
-             model_key[part]
-             ));
-      end
+    for (int part = 0; part < int'(particles); part++) check_holder(where, part);
+  endtask
+
+  // The held count is stable once every accepted claim is applied
+  task automatic check_held_count(input string where);
+    checks++;
+    if (int'(held_count) != int'(model_held())) begin
+      fail($sformatf("%s: held count %0d, model %0d", where, held_count, model_held()));
     end
   endtask
 
@@ -348,7 +404,7 @@ module apv_assign_tb;
       expect_key    = live_key[part];
       @(negedge clk);
       lookup_valid = 1'b0;
-      @(negedge clk);
+      repeat (LOOKUP_LATENCY - 1) @(negedge clk);
       if (!lookup_rsp_valid) fail("look-up response missing during claims");
       rsp = lookup_rsp;
       probes++;
@@ -367,6 +423,16 @@ module apv_assign_tb;
              ));
       end
     end
+  endtask
+
+  // Send one round's claims back to back in the given order and check the outcome
+  task automatic run_round(ref claim_t order[$], input string where);
+    foreach (order[index]) model_claim(order[index]);
+    send_claims(order, 0);
+    wait_applied();
+    check_held_count(where);
+    check_states(where);
+    check_holders(where);
   endtask
 
   // Run the three rounds in a random order and compare every round with the model
@@ -409,6 +475,7 @@ module apv_assign_tb;
         send_claims(order, gap_percent);
       end
       wait_applied();
+      check_held_count($sformatf("%s round %0d", name, round));
       check_states($sformatf("%s round %0d", name, round));
     end
     check_holders(name);
@@ -432,7 +499,7 @@ module apv_assign_tb;
         case (pattern)
           0: begin
             request.track = TRK_W'(step);
-            request.key   = KEY_W'(KEY_MAX - step);
+            request.key   = KEY_W'(KEY_ONE_POINT_MAX - step);
           end
           1: begin
             request.track = TRK_W'(step);
@@ -440,7 +507,7 @@ module apv_assign_tb;
           end
           default: begin
             request.track = TRK_W'(tracks - 1 - step);
-            request.key   = KEY_W'(KEY_MAX);
+            request.key   = KEY_W'(KEY_ESTABLISHED_MAX);
           end
         endcase
         order.push_back(request);
@@ -450,9 +517,134 @@ module apv_assign_tb;
       send_claims(order, 0);
       $display("burst %0d: %0d claims on one particle accepted in %0d cycles", pattern, tracks,
                cycle - start);
+
+      // Hold the claim rate: one claim per two-cycle slot, and one more slot for each eviction.
+      // Pattern 1 fails every claim, the other two evict every holder.
+      if (cycle - start > ((pattern == 1) ? 2 : 4) * tracks + 4) begin
+        fail($sformatf("burst %0d took %0d cycles for %0d claims", pattern, cycle - start, tracks));
+      end
       wait_applied();
+      check_held_count($sformatf("burst %0d", pattern));
       check_states($sformatf("burst %0d", pattern));
       check_holders($sformatf("burst %0d", pattern));
+    end
+  endtask
+
+  // An eviction followed at once by a claim on the particle whose index is the evicted track.
+  // The evicted track, its neighbours in the packed word and the claimant's neighbours claim
+  // next, so every read-modify-write of the round state meets one still in flight.
+  task automatic eviction_then_neighbour();
+    claim_t order[$];
+    int unsigned claimant = 42 % MAX_TRACKS;
+    int unsigned evicted = 17 % MAX_TRACKS;
+    int unsigned contested = (MAX_PARTICLES > 900) ? 900 : MAX_PARTICLES - 1;
+    int unsigned followers[4];
+    followers[0] = (evicted + 1) % MAX_TRACKS;
+    followers[1] = (evicted + MAX_TRACKS - 1) % MAX_TRACKS;
+    followers[2] = (claimant + 1) % MAX_TRACKS;
+    followers[3] = (claimant + MAX_TRACKS - 1) % MAX_TRACKS;
+    for (int variant = 0; variant < 4; variant++) begin
+      string where = $sformatf(
+          "eviction then claim on particle %0d, variant %0d", evicted, variant
+      );
+      for (int track = 0; track < MAX_TRACKS; track++) active[track] = 1'b0;
+      active[claimant] = 1'b1;
+      active[evicted]  = 1'b1;
+      for (int index = 0; index < 4; index++) active[followers[index]] = 1'b1;
+      particles = MAX_PARTICLES;
+      clear_table(particles);
+
+      // Round 1: the evicted track takes the particle, then loses it to the claimant
+      order.delete();
+      order.push_back(make_claim(evicted, 1, 0, contested, KEY_NO_MATCH + 500));
+      order.push_back(make_claim(claimant, 1, 0, contested, 300));
+      for (int index = 0; index <= variant; index++) begin
+        order.push_back(make_claim(followers[index], 1, 0, evicted, 1000 + index));
+      end
+      for (int index = variant + 1; index < 4; index++) begin
+        order.push_back(
+            make_claim(
+            followers[index], 1, 0, (evicted + 5 + index) % particles, KEY_ONE_POINT + index));
+      end
+      run_round(order, {where, " round 1"});
+      if (!model_pend2[evicted]) fail("finding 13 case did not evict its track");
+
+      // Round 2: the evicted track retries on the particle named after itself
+      order.delete();
+      order.push_back(make_claim(evicted, 2, 1, evicted, 2));
+      run_round(order, {where, " round 2"});
+    end
+  endtask
+
+  // Three one-point keys that need all 20 distance bits, 11, 12 and 24 pixels, on one particle
+  // in every claim order, and the 24 pixel key alone on another
+  task automatic one_point_distances();
+    claim_t order[$];
+    for (int track = 0; track < MAX_TRACKS; track++) active[track] = (track < 8);
+    particles = (MAX_PARTICLES < 8) ? MAX_PARTICLES : 8;
+    for (int perm = 0; perm < 6; perm++) begin
+      claim_t three                                                 [3];
+      int     pick                                                  [3];
+      string  where = $sformatf("one-point radii, order %0d", perm);
+      three[0] = make_claim(3, 1, 0, 2, KEY_AT_12PX);
+      three[1] = make_claim(5, 1, 0, 2, KEY_AT_11PX);
+      three[2] = make_claim(1, 1, 0, 2, KEY_AT_24PX);
+      case (perm)
+        0: pick = '{0, 1, 2};
+        1: pick = '{0, 2, 1};
+        2: pick = '{1, 0, 2};
+        3: pick = '{1, 2, 0};
+        4: pick = '{2, 0, 1};
+        default: pick = '{2, 1, 0};
+      endcase
+      clear_table(particles);
+      order.delete();
+      for (int index = 0; index < 3; index++) order.push_back(three[pick[index]]);
+      order.push_back(make_claim(6, 1, 0, 4, KEY_AT_24PX));
+      run_round(order, where);
+      if (!model_valid[2] || (model_holder[2] != 5)) fail("model did not pick the nearer track");
+    end
+  endtask
+
+  // A one-point and an established track on one particle, in each order and round
+  task automatic one_point_against_established();
+    claim_t order[$];
+    for (int track = 0; track < MAX_TRACKS; track++) active[track] = (track < 8);
+    particles = (MAX_PARTICLES < 8) ? MAX_PARTICLES : 8;
+    for (int variant = 0; variant < 4; variant++) begin
+      string  where = $sformatf("one-point against established, variant %0d", variant);
+      claim_t one_point = make_claim(2, 1, 0, 5, KEY_ONE_POINT);
+      claim_t established = make_claim(6, 1, 0, 5, KEY_ESTABLISHED_MAX);
+      clear_table(particles);
+      order.delete();
+      case (variant)
+        0: begin
+          order.push_back(one_point);
+          order.push_back(established);
+          run_round(order, where);
+        end
+        1: begin
+          order.push_back(established);
+          order.push_back(one_point);
+          run_round(order, where);
+        end
+        default: begin
+          // One round apart: the established track takes the particle later, or holds it first
+          if (variant == 2) order.push_back(one_point);
+          else order.push_back(established);
+          run_round(order, {where, " round 1"});
+          order.delete();
+          if (variant == 2) begin
+            established.round = 2'd2;
+            order.push_back(established);
+          end else begin
+            one_point.round = 2'd2;
+            order.push_back(one_point);
+          end
+          run_round(order, {where, " round 2"});
+        end
+      endcase
+      if (!model_valid[5] || (model_holder[5] != 6)) fail("model did not favour the established");
     end
   endtask
 
@@ -487,7 +679,7 @@ module apv_assign_tb;
         claim_valid = 1'b0;
       end
       begin
-        repeat ($urandom_range(6, 1)) @(negedge clk);
+        repeat ($urandom_range(12, 1)) @(negedge clk);
         rst_n = 1'b0;
       end
     join
@@ -499,7 +691,8 @@ module apv_assign_tb;
     end
     rst_n = 1'b1;
     #1;
-    if (!clear_done || !claim_ready || !lookup_ready || lookup_rsp_valid || applied) begin
+    if (!clear_done || !claim_ready || !lookup_ready || lookup_rsp_valid || applied
+        || (held_count != '0)) begin
       fail("ports not idle and ready in the first cycle after reset");
     end
     applied_count = 0;
@@ -524,7 +717,8 @@ module apv_assign_tb;
     claim = '0;
     lookup_valid = 1'b0;
     lookup = '0;
-    $display("apv_assign_tb: %0d tracks, %0d particles, seed %0d", MAX_TRACKS, MAX_PARTICLES, seed);
+    $display("apv_assign_tb: %0d tracks, %0d particles, %0d tracks a word, seed %0d", MAX_TRACKS,
+             MAX_PARTICLES, TRACKS_PER_WORD, seed);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -538,6 +732,16 @@ module apv_assign_tb;
     $display("same-particle bursts");
     same_particle_bursts();
 
+    $display("eviction followed by a claim on the evicted track's index");
+    eviction_then_neighbour();
+
+    $display("one-point tracks at 11, 12 and 24 pixels");
+    one_point_distances();
+
+    $display("one-point against established");
+    one_point_against_established();
+
+    $display("random stress, %0d scenarios", SCENARIOS);
     for (int scenario = 0; scenario < int'(SCENARIOS); scenario++) begin
       int unsigned style = scenario % 4;
       int unsigned gap = (scenario % 3 == 0) ? 30 : 0;

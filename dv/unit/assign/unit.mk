@@ -1,16 +1,17 @@
 # Claim table unit testbench
 
 ASSIGN_TB_DIR := $(BUILD)/unit/assign
-ASSIGN_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_sp.sv rtl/assign/apv_assign.sv \
-	dv/unit/assign/apv_assign_tb.sv
+ASSIGN_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_pkg.sv rtl/common/apv_ram_sp.sv \
+	rtl/assign/apv_assign.sv dv/unit/assign/apv_assign_tb.sv
 ASSIGN_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module apv_assign_tb --build-jobs $(JOBS)
 ASSIGN_SEEDS ?= 1 2 3
 
 # Small tables run the ownership checks, the full size runs a few scenarios
 ASSIGN_CONFIGS := small full
-ASSIGN_PARAMS_small := -GMAX_TRACKS=64 -GMAX_PARTICLES=64
-ASSIGN_PARAMS_full := -GMAX_TRACKS=8192 -GMAX_PARTICLES=8192 -GSCENARIOS=2 -GORDERS=2
+ASSIGN_PARAMS_small := -GMAX_TRACKS=64 -GMAX_PARTICLES=64 -GTRACKS_PER_WORD=8
+ASSIGN_PARAMS_full := -GMAX_TRACKS=8192 -GMAX_PARTICLES=8192 -GTRACKS_PER_WORD=32 -GSCENARIOS=2 \
+	-GORDERS=2
 
 .PHONY: unit-assign
 
@@ -22,7 +23,7 @@ unit-assign: $(foreach config,$(ASSIGN_CONFIGS),$(ASSIGN_TB_DIR)/$(config)/Vapv_
 	    echo "unit-assign: $$config tables, seed $$seed"; \
 	    $(ASSIGN_TB_DIR)/$$config/Vapv_assign_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
 	      +seed=$$seed > $$log 2>&1; \
-	    grep -E "^(PASS|FAIL|ERROR)|checks|burst" $$log | tail -n 6; \
+	    grep -E "^(PASS|FAIL|ERROR)|checks|burst" $$log | tail -n 8; \
 	    if ! grep -q "^PASS apv_assign_tb" $$log; then \
 	      echo "unit-assign: $$config seed $$seed FAILED, see $$log"; status=1; \
 	    fi; \
