@@ -35,8 +35,15 @@
 #define APV_LINK_UPDATE     0x7Cu
 #define APV_LINK_TRACKS     0x80u
 #define APV_LINK_MAX        0x84u
+#define APV_STAT_ACCT_LOST  0x88u
 
-#define APV_ID_VALUE 0x41505601u
+#define APV_ID_VALUE 0x41505610u
+
+/* Version fields of the ID register */
+#define APV_ID_MAJOR_SHIFT 4u
+#define APV_ID_MAJOR_MASK  0x000000F0u
+#define APV_ID_MINOR_SHIFT 0u
+#define APV_ID_MINOR_MASK  0x0000000Fu
 
 /* Field shifts and masks, masks already shifted */
 #define APV_CTRL_RUN_SHIFT 0u
@@ -77,7 +84,8 @@
 #define APV_IRQ_DROP        0x00000002u
 #define APV_IRQ_LATE        0x00000004u
 #define APV_IRQ_INPUT_ERROR 0x00000008u
-#define APV_IRQ_ALL         0x0000000Fu
+#define APV_IRQ_ACCT_LOST   0x00000010u
+#define APV_IRQ_ALL         0x0000001Fu
 
 #define APV_STAT_CLEAR_ALL 0x00000001u
 
@@ -119,7 +127,7 @@ static inline double apv_fp_value(uint32_t code)
 
 /* Largest radii kept by the register block */
 #define APV_FP_RADIUS_MAX       APV_FP(7, 2) /* 0x17, 7.5 pixels */
-#define APV_FP_BIRTH_RADIUS_MAX APV_FP(7, 4) /* 0x27, 30 pixels */
+#define APV_FP_BIRTH_RADIUS_MAX APV_FP(4, 4) /* 0x24, 24 pixels */
 
 /* Reset values */
 #define APV_CTRL_RESET    0x00000000u

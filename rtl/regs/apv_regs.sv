@@ -43,8 +43,8 @@ module apv_regs
 );
 
   localparam int unsigned DATA_W = 32;
-  localparam int unsigned IRQ_W = 4;
-  localparam int unsigned COUNTERS = 11;
+  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned COUNTERS = 12;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -78,6 +78,7 @@ module apv_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_UPDATE = 8'h7C;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_TRACKS = 8'h80;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_MAX = 8'h84;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_ACCT_LOST = 8'h88;
 
   // Counter indices
   localparam int unsigned CNT_FRAMES = 0;
@@ -91,12 +92,14 @@ module apv_regs
   localparam int unsigned CNT_LATE = 8;
   localparam int unsigned CNT_INPUT_ERR = 9;
   localparam int unsigned CNT_DROP_LATE = 10;
+  localparam int unsigned CNT_ACCT_LOST = 11;
 
   // Interrupt bits
   localparam int unsigned IRQ_BATCH = 0;
   localparam int unsigned IRQ_DROP = 1;
   localparam int unsigned IRQ_LATE = 2;
   localparam int unsigned IRQ_INPUT = 3;
+  localparam int unsigned IRQ_ACCT_LOST = 4;
 
   // Reset values
   localparam int unsigned RESET_WIDTH = (MAX_WIDTH < 1280) ? MAX_WIDTH : 1280;
@@ -110,9 +113,8 @@ module apv_regs
   localparam fp_t RESET_R2 = 7'h0A;
   localparam fp_t RESET_RB = 7'h22;
   localparam fp_t RADIUS_MAX = 7'h17;
-  localparam fp_t BIRTH_RADIUS_MAX = 7'h27;
+  localparam fp_t BIRTH_RADIUS_MAX = 7'h24;
   localparam logic signed [3:0] RADIUS_EXP_MAX = 4'sd2;
-  localparam logic signed [3:0] BIRTH_EXP_MAX = 4'sd4;
   localparam logic [2:0] MAX_CAND_LIMIT = 3'd4;
 
   cfg_t                                     shadow_r;
@@ -181,10 +183,19 @@ module apv_regs
     return value;
   endfunction
 
-  // Correct a radius whose exponent is too large
-  function automatic fp_t fix_radius(input fp_t value, input logic signed [3:0] exp_max,
-                                     input fp_t replacement);
-    return (value.exponent > exp_max) ? replacement : value;
+  // Correct a search radius whose exponent is too large
+  function automatic fp_t fix_radius(input fp_t value);
+    return (value.exponent > RADIUS_EXP_MAX) ? RADIUS_MAX : value;
+  endfunction
+
+  // Correct a birth radius above 24 pixels
+  function automatic fp_t fix_birth_radius(input fp_t value);
+    if ((value.exponent > BIRTH_RADIUS_MAX.exponent)
+        || ((value.exponent == BIRTH_RADIUS_MAX.exponent)
+            && (value.mantissa > BIRTH_RADIUS_MAX.mantissa))) begin
+      return BIRTH_RADIUS_MAX;
+    end
+    return value;
   endfunction
 
   // Correct an illegal candidate count
@@ -210,7 +221,8 @@ module apv_regs
       ADDR_STAT_DROP_TABLE: return CNT_DROP_TABLE;
       ADDR_STAT_LATE:       return CNT_LATE;
       ADDR_STAT_INPUT_ERR:  return CNT_INPUT_ERR;
-      default:              return CNT_DROP_LATE;
+      ADDR_STAT_DROP_LATE:  return CNT_DROP_LATE;
+      default:              return CNT_ACCT_LOST;
     endcase
   endfunction
 
@@ -252,7 +264,7 @@ module apv_regs
 
   // Tell mapped offsets from holes
   function automatic logic is_mapped(input logic [AXIL_ADDR_W-1:0] addr);
-    return (addr <= ADDR_STAT_CLEAR) || ((addr >= ADDR_STAT_FRAMES) && (addr <= ADDR_LINK_MAX));
+    return (addr <= ADDR_STAT_CLEAR) || ((addr >= ADDR_STAT_FRAMES) && (addr <= ADDR_STAT_ACCT_LOST));
   endfunction
 
   // Encode any register for a read
@@ -263,7 +275,7 @@ module apv_regs
       ADDR_STAT_TRACKS: return DATA_W'(i_live_tracks);
       ADDR_STAT_FRAMES, ADDR_STAT_PEAKS, ADDR_STAT_BORN, ADDR_STAT_ENDED, ADDR_STAT_DROP_FIFO,
       ADDR_STAT_DROP_CAP, ADDR_STAT_DROP_LINK, ADDR_STAT_DROP_TABLE, ADDR_STAT_LATE,
-      ADDR_STAT_INPUT_ERR, ADDR_STAT_DROP_LATE:
+      ADDR_STAT_INPUT_ERR, ADDR_STAT_DROP_LATE, ADDR_STAT_ACCT_LOST:
       return count_r[counter_index(addr)];
       ADDR_LINK_CYCLES: return link_perf_r.cycles;
       ADDR_LINK_SEARCH: return link_perf_r.search;
@@ -320,9 +332,9 @@ module apv_regs
           shadow_nxt.detect.k           = write_word[22:16];
         end
         ADDR_LINK0: begin
-          shadow_nxt.link.r1 = fix_radius(write_word[6:0], RADIUS_EXP_MAX, RADIUS_MAX);
-          shadow_nxt.link.r2 = fix_radius(write_word[14:8], RADIUS_EXP_MAX, RADIUS_MAX);
-          shadow_nxt.link.rb = fix_radius(write_word[22:16], BIRTH_EXP_MAX, BIRTH_RADIUS_MAX);
+          shadow_nxt.link.r1 = fix_radius(write_word[6:0]);
+          shadow_nxt.link.r2 = fix_radius(write_word[14:8]);
+          shadow_nxt.link.rb = fix_birth_radius(write_word[22:16]);
         end
         ADDR_LINK1: begin
           shadow_nxt.link.max_cand = fix_max_cand(write_word[2:0]);
@@ -406,6 +418,7 @@ module apv_regs
                          || i_stat.drop_table || i_stat.drop_late;
     irq_event[IRQ_LATE] = i_stat.late;
     irq_event[IRQ_INPUT] = i_stat.input_error;
+    irq_event[IRQ_ACCT_LOST] = i_stat.acct_lost;
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
   end
 
@@ -435,6 +448,7 @@ module apv_regs
     count_inc[CNT_LATE]       = 2'(i_stat.late);
     count_inc[CNT_INPUT_ERR]  = 2'(i_stat.input_error);
     count_inc[CNT_DROP_LATE]  = 2'(i_stat.drop_late);
+    count_inc[CNT_ACCT_LOST]  = 2'(i_stat.acct_lost);
   end
 
   // Count with saturation, clear on request
@@ -531,7 +545,9 @@ module apv_regs
                    && shadow_r.link.max_cand >= 3'd1 && shadow_r.link.max_cand <= MAX_CAND_LIMIT
                    && shadow_r.link.r1.exponent <= RADIUS_EXP_MAX
                    && shadow_r.link.r2.exponent <= RADIUS_EXP_MAX
-                   && shadow_r.link.rb.exponent <= BIRTH_EXP_MAX)
+                   && (fix_birth_radius(
+      shadow_r.link.rb
+  ) == shadow_r.link.rb))
   else $error("apv_regs shadow holds an illegal value");
 
   a_link_max :

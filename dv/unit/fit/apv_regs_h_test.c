@@ -23,10 +23,11 @@ int main(void)
   expect(APV_FP_2_5 == 0x0Au, "2.5 is not 0x0A");
   expect(APV_FP_20_0 == 0x22u, "20.0 is not 0x22");
   expect(APV_FP_RADIUS_MAX == 0x17u, "7.5 is not 0x17");
-  expect(APV_FP_BIRTH_RADIUS_MAX == 0x27u, "30.0 is not 0x27");
+  expect(APV_FP_BIRTH_RADIUS_MAX == 0x24u, "24.0 is not 0x24");
   expect(apv_fp_encode(7, -1) == 0x7Fu, "negative exponent encoding");
   expect(apv_fp_value(0x0Cu) == 3.0, "decode of 0x0C");
-  expect(apv_fp_value(0x27u) == 30.0, "decode of 0x27");
+  expect(apv_fp_value(0x24u) == 24.0, "decode of 0x24");
+  expect(apv_fp_value(APV_FP_BIRTH_RADIUS_MAX) == 24.0, "largest birth radius is not 24 pixels");
   expect(apv_fp_value(APV_FP(0, -8)) == 1.0 / 256.0, "decode of 2^-8");
 
   printf("apv_regs_h_test: reset values\n");
@@ -36,7 +37,15 @@ int main(void)
   expect(APV_DETECT1_RESET == 0x0014100Cu, "DETECT1 reset");
   expect(APV_LINK0_RESET == 0x00220A14u, "LINK0 reset");
   expect(APV_LINK1_RESET == 0x00000104u, "LINK1 reset");
-  expect(APV_STAT_DROP_LATE == 0x6Cu, "last counter offset");
+  expect(APV_STAT_DROP_LATE == 0x6Cu, "late drop counter offset");
+  expect(APV_STAT_ACCT_LOST == 0x88u, "last counter offset");
+
+  printf("apv_regs_h_test: identification and interrupt bits\n");
+  expect(APV_ID_VALUE == 0x41505610u, "ID value");
+  expect((APV_ID_VALUE & APV_ID_MAJOR_MASK) >> APV_ID_MAJOR_SHIFT == 1u, "major version");
+  expect((APV_ID_VALUE & APV_ID_MINOR_MASK) >> APV_ID_MINOR_SHIFT == 0u, "minor version");
+  expect(APV_IRQ_ACCT_LOST == 0x10u, "accounting lost bit");
+  expect(APV_IRQ_ALL == 0x1Fu, "all interrupt bits");
 
   if (failures == 0) {
     printf("PASS apv_regs_h_test\n");

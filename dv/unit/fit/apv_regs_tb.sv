@@ -97,7 +97,7 @@ module apv_regs_tb
 
   function automatic bit is_counter(logic [7:0] addr);
     return addr inside {8'h40, 8'h44, 8'h4C, 8'h50, 8'h54, 8'h58, 8'h5C, 8'h60, 8'h64, 8'h68,
-                        8'h6C};
+                        8'h6C, 8'h88};
   endfunction
 
   function automatic bit is_link(logic [7:0] addr);
@@ -118,13 +118,19 @@ module apv_regs_tb
       8'h14:   return 32'h007F_7F7F;
       8'h18:   return 32'h007F_7F7F;
       8'h1C:   return 32'h0000_0307;
-      8'h24:   return 32'h0000_000F;
+      8'h24:   return 32'h0000_001F;
       default: return 32'h0;
     endcase
   endfunction
 
   function automatic logic [6:0] radius(logic [6:0] value, int exp_max, logic [6:0] replacement);
     return ($signed(value[6:3]) > exp_max) ? replacement : value;
+  endfunction
+
+  // A birth radius above 24 pixels becomes 24 pixels
+  function automatic logic [6:0] birth_radius(logic [6:0] value);
+    real pixels = (1.0 + value[2:0] / 8.0) * (2.0 ** $signed(value[6:3]));
+    return (pixels > 24.0) ? 7'h24 : value;
   endfunction
 
   // Apply the illegal value corrections
@@ -147,7 +153,7 @@ module apv_regs_tb
       8'h18: begin
         word[6:0]   = radius(word[6:0], 2, 7'h17);
         word[14:8]  = radius(word[14:8], 2, 7'h17);
-        word[22:16] = radius(word[22:16], 4, 7'h27);
+        word[22:16] = birth_radius(word[22:16]);
       end
       8'h1C: begin
         cand = word[2:0];
@@ -173,6 +179,7 @@ module apv_regs_tb
     model[8'h20] = 32'h0;
     counts.delete();
     for (int a = 8'h40; a <= 8'h6C; a += 4) counts[8'(a)] = 32'h0;
+    counts[8'h88] = 32'h0;
     clear_links();
   endtask
 
@@ -202,7 +209,7 @@ module apv_regs_tb
   endfunction
 
   function automatic logic [31:0] model_read(logic [7:0] addr);
-    if (addr == 8'h00) return 32'h4150_5601;
+    if (addr == 8'h00) return 32'h4150_5610;
     if (addr == 8'h48) return 32'(live_tracks);
     if (is_counter(addr)) return counts[addr];
     if (is_link(addr)) return links[addr];
@@ -349,6 +356,7 @@ module apv_regs_tb
       stat.drop_table    = ($urandom_range(0, 9) == 0);
       stat.late          = ($urandom_range(0, 9) == 0);
       stat.drop_late     = ($urandom_range(0, 9) == 0);
+      stat.acct_lost     = ($urandom_range(0, 19) == 0);
       stat.batch_done    = ($urandom_range(0, 9) == 0);
       live_tracks        = COUNT_W'($urandom);
       link_perf_valid    = ($urandom_range(0, 15) == 0);
@@ -373,11 +381,13 @@ module apv_regs_tb
     counts[8'h64] += 32'(value.late);
     counts[8'h68] += 32'(value.input_error);
     counts[8'h6C] += 32'(value.drop_late);
+    counts[8'h88] += 32'(value.acct_lost);
     model[8'h20][0] |= value.batch_done;
     model[8'h20][1] |= (value.drop_fifo != 0) || value.drop_cap || value.drop_unlinked
                      || value.drop_table || value.drop_late;
     model[8'h20][2] |= value.late;
     model[8'h20][3] |= value.input_error;
+    model[8'h20][4] |= value.acct_lost;
   endtask
 
   // Write in one cycle with both channels, optionally with SOF or an event in that cycle
@@ -462,6 +472,16 @@ module apv_regs_tb
       read_check(8'h18);
       check(cfg_next == model_cfg(), "o_cfg_next differs after a LINK0 write");
     end
+    for (int code = 0; code < 128; code++) begin
+      write_reg(8'h18, {9'd0, 7'(code), 16'h0A14}, 4'hF);
+      read_check(8'h18);
+    end
+    write_reg(8'h18, {9'd0, 7'h25, 16'h0A14}, 4'hF);
+    check(cfg_next.link.rb == 7'h24, "rb of 26 pixels not corrected to 24 pixels");
+    write_reg(8'h18, {9'd0, 7'h24, 16'h0A14}, 4'hF);
+    check(cfg_next.link.rb == 7'h24, "rb of 24 pixels not kept");
+    write_reg(8'h18, {9'd0, 7'h2C, 16'h0A14}, 4'hF);
+    check(cfg_next.link.rb == 7'h24, "rb of 48 pixels not corrected to 24 pixels");
 
     $display("apv_regs_tb: random writes with strobes, unmapped and read-only addresses");
     for (int i = 0; i < RANDOM_WRITES; i++) begin
@@ -510,24 +530,24 @@ module apv_regs_tb
 
     $display("apv_regs_tb: counters, interrupts and W1C");
     write_reg(8'h28, 32'h1, 4'h1);
-    write_reg(8'h20, 32'hF, 4'hF);
+    write_reg(8'h20, 32'h1F, 4'hF);
     drive_events(COUNT_CYCLES);
     read_all();
-    for (int bits = 0; bits < 16; bits++) begin
+    for (int bits = 0; bits < 32; bits++) begin
       write_reg(8'h24, 32'(bits), 4'hF);
       @(negedge clk);
-      check(irq == |(model[8'h20][3:0] & 4'(bits)), $sformatf("o_irq wrong for enable %h", bits));
+      check(irq == |(model[8'h20][4:0] & 5'(bits)), $sformatf("o_irq wrong for enable %h", bits));
     end
-    write_reg(8'h20, 32'h5, 4'h1);
+    write_reg(8'h20, 32'h15, 4'h1);
     read_check(8'h20);
-    write_reg(8'h20, 32'hF, 4'hE);
+    write_reg(8'h20, 32'h1F, 4'hE);
     read_check(8'h20);
     @(negedge clk);
-    check(irq == |(model[8'h20][3:0] & model[8'h24][3:0]), "o_irq wrong after a clear");
+    check(irq == |(model[8'h20][4:0] & model[8'h24][4:0]), "o_irq wrong after a clear");
 
     $display("apv_regs_tb: each interrupt source alone");
-    for (int source = 0; source < 12; source++) begin
-      write_reg(8'h20, 32'hF, 4'h1);
+    for (int source = 0; source < 13; source++) begin
+      write_reg(8'h20, 32'h1F, 4'h1);
       @(negedge clk);
       stat = '0;
       case (source)
@@ -542,6 +562,7 @@ module apv_regs_tb
         8: stat.input_error = 1'b1;
         9: stat.frame = 1'b1;
         10: stat.born = 1'b1;
+        11: stat.acct_lost = 1'b1;
         default: stat.ended = 1'b1;
       endcase
       model_events(stat);
@@ -556,7 +577,7 @@ module apv_regs_tb
     event_value = '0;
     event_value.batch_done = 1'b1;
     event_value.input_error = 1'b1;
-    write_in_one_cycle(8'h20, 32'hF, 1'b0, event_value);
+    write_in_one_cycle(8'h20, 32'h1F, 1'b0, event_value);
     model[8'h20] = 32'h9;
     read_check(8'h20);
     event_value = '0;
@@ -611,7 +632,7 @@ module apv_regs_tb
     read_all();
 
     $display("apv_regs_tb: counter saturation");
-    force u_dut.count_r = {11{32'hFFFF_FFF0}};
+    force u_dut.count_r = {12{32'hFFFF_FFF0}};
     @(negedge clk);
     release u_dut.count_r;
     foreach (counts[a]) counts[a] = 32'hFFFF_FFF0;
