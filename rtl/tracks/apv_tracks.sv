@@ -15,7 +15,7 @@ module apv_tracks
     input logic                    i_close_valid,
     input logic       [SLOT_W-1:0] i_close_slot,
 
-    // End of an epoch
+    // End of a run
     input logic               i_stop_valid,
     input logic [FRAME_W-1:0] i_stop_frame,
     input logic               i_stop_empty,
@@ -27,15 +27,13 @@ module apv_tracks
     output logic      o_job_valid,
     input  logic      i_job_ready,
     output job_t      o_job,
-    input  logic      i_birth_valid,
-    output logic      o_birth_ready,
-    input  birth_t    i_birth,
 
     // Assign
     output logic                      o_clear_valid,
     output logic        [COUNT_W-1:0] o_clear_count,
     input  logic                      i_clear_done,
     input  logic                      i_claim_applied,
+    input  logic        [COUNT_W-1:0] i_held_count,
     output logic                      o_lookup_valid,
     input  logic                      i_lookup_ready,
     output lookup_req_t               o_lookup,
@@ -63,22 +61,61 @@ module apv_tracks
 
   // Sequencer
   phase_e                    phase;
-  logic                      abort;
+  logic        [FRAME_W-1:0] frame;
   logic                      mark;
+  logic        [ SLOT_W-1:0] walk_slot;
+  logic        [  DIM_W-1:0] width;
+  logic        [  DIM_W-1:0] height;
   logic        [  GAP_W-1:0] gap_limit;
-  logic        [FRAME_W-1:0] frame_k1;
+  logic                      claim_begin;
   logic                      claim_start;
   logic        [ROUND_W-1:0] claim_round;
+  logic                      claim_halt;
+  logic                      claim_abort;
   logic                      claim_busy;
   logic                      sweep_start;
   sweep_mode_e               sweep_mode;
+  logic                      sweep_claims;
+  logic                      sweep_late;
+  logic        [COUNT_W-1:0] unheld;
+  logic        [COUNT_W-1:0] free;
   logic                      sweep_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // The pre-pass is timed with the coast pass
+  logic                      sweep_counting;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                      walk_start;
+  logic                      walk_stop;
+  logic                      update_claims;
   logic                      walk_busy;
-  logic                      walk_idle;
-  logic                      rob_busy;
-  logic                      commit_busy;
+  logic                      update_busy;
   logic                      eob_push;
+
+  // Batch unit
+  logic                      close_seen;
+  logic        [ SLOT_W-1:0] close_slot;
+  logic        [FRAME_W-1:0] frame_k;
+  logic        [FRAME_W-1:0] latest;
+  logic                      known_k;
+  logic                      known_k1;
+  logic                      last_k;
+  logic                      last_k1;
+  logic        [COUNT_W-1:0] history_count_k;
+  logic        [   DROP_W:0] history_drops_k;
+  logic        [COUNT_W-1:0] history_count_k1;
+  logic        [   DROP_W:0] history_drops_k1;
+  logic                      link_idle;
+  logic                      link_start;
+  logic                      link_timed;
+  logic                      time_search;
+  logic                      time_coast;
+  logic                      time_update;
+  logic                      account;
+  logic                      batch_late;
+  logic                      batch_skipped;
+  logic                      batch_lost;
+  logic                      batch_stop;
+  logic        [COUNT_W-1:0] batch_count;
+  logic        [   DROP_W:0] detect_drops;
   rec_t                      eob_record;
 
   // Track table
@@ -90,14 +127,15 @@ module apv_tracks
   logic        [  GEN_W-1:0] alloc_gen;
   logic                      table_full;
   logic        [COUNT_W-1:0] hwm;
+  logic        [COUNT_W-1:0] one_point_r;
+  logic        [COUNT_W-1:0] limit_established;
+  logic        [COUNT_W-1:0] limit_one_point;
 
   // Engine ports
   logic                      claim_tab_valid;
-  table_req_t                claim_tab_req;
+  logic        [  TRK_W-1:0] claim_tab_slot;
   logic                      claim_lookup_valid;
   lookup_req_t               claim_lookup;
-  logic                      claim_job_valid;
-  job_t                      claim_job;
   logic                      sweep_tab_valid;
   table_req_t                sweep_tab_req;
   logic                      sweep_lookup_valid;
@@ -107,30 +145,22 @@ module apv_tracks
   logic                      end_lost;
   logic                      end_late;
   logic                      end_stop;
-  logic                      rob_lookup_valid;
-  lookup_req_t               rob_lookup;
-  logic                      rob_job_valid;
-  job_t                      rob_job;
-  logic                      commit_tab_valid;
-  table_req_t                commit_tab_req;
-  logic                      commit_rec_push;
-  rec_t                      commit_record;
+  logic                      end_one_point;
+  logic                      update_tab_valid;
+  table_req_t                update_tab_req;
+  logic                      update_lookup_valid;
+  lookup_req_t               update_lookup;
+  logic                      update_rec_push;
+  rec_t                      update_record;
   logic                      trk_event;
   logic                      born_event;
   logic                      drop_table_event;
+  logic                      promoted_event;
 
   // Walk path
   logic                      part_valid;
   logic                      part_pop;
   particle_t                 part;
-  logic                      set_valid;
-  set_req_t                  set_req;
-  logic                      set_room;
-  logic        [  SEQ_W-1:0] set_k_seq;
-  logic                      head_valid;
-  rob_entry_t                head;
-  logic                      retire;
-  logic                      rejob;
 
   // Output
   logic                      out_push;
@@ -140,55 +170,121 @@ module apv_tracks
   logic                      in_claim;
   logic                      in_sweep;
   logic                      in_walk;
-  logic                      k1_reopened;
 
   assign in_claim = phase == PHASE_CLAIM;
   assign in_sweep = phase == PHASE_SWEEP;
-  assign in_walk = phase == PHASE_WALK;
+  assign in_walk  = phase == PHASE_WALK;
 
-  // Watch frame k+1's slot, which a short frame k+4 can reopen while a late walk still drains
-  assign k1_reopened = (i_desc[o_ctx.slot_k1].state != SLOT_CLOSED) ||
-      (i_desc[o_ctx.slot_k1].frame != frame_k1);
+  apv_tracks_seq #(
+      .MAX_TRACKS(MAX_TRACKS)
+  ) u_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_desc         (i_desc),
+      .i_close_valid  (i_close_valid),
+      .i_close_slot   (i_close_slot),
+      .o_close_seen   (close_seen),
+      .o_close_slot   (close_slot),
+      .o_frame_k      (frame_k),
+      .o_latest       (latest),
+      .i_known_k      (known_k),
+      .i_known_k1     (known_k1),
+      .i_last_k       (last_k),
+      .i_last_k1      (last_k1),
+      .i_count_k      (history_count_k),
+      .i_drops_k      (history_drops_k),
+      .i_count_k1     (history_count_k1),
+      .i_drops_k1     (history_drops_k1),
+      .o_ctx          (o_ctx),
+      .o_search_abort (o_search_abort),
+      .i_search_idle  (i_search_idle),
+      .o_clear_valid  (o_clear_valid),
+      .o_clear_count  (o_clear_count),
+      .i_clear_done   (i_clear_done),
+      .i_held_count   (i_held_count),
+      .o_phase        (phase),
+      .o_frame        (frame),
+      .o_mark         (mark),
+      .o_walk_slot    (walk_slot),
+      .o_width        (width),
+      .o_height       (height),
+      .o_gap_limit    (gap_limit),
+      .o_claim_begin  (claim_begin),
+      .o_claim_start  (claim_start),
+      .o_claim_round  (claim_round),
+      .o_claim_halt   (claim_halt),
+      .o_claim_abort  (claim_abort),
+      .i_claim_busy   (claim_busy),
+      .o_sweep_start  (sweep_start),
+      .o_sweep_mode   (sweep_mode),
+      .o_sweep_claims (sweep_claims),
+      .o_sweep_late   (sweep_late),
+      .o_unheld       (unheld),
+      .o_free         (free),
+      .i_sweep_busy   (sweep_busy),
+      .o_walk_start   (walk_start),
+      .o_walk_stop    (walk_stop),
+      .o_update_claims(update_claims),
+      .i_walk_busy    (walk_busy),
+      .i_update_busy  (update_busy),
+      .o_idle         (link_idle),
+      .o_link_start   (link_start),
+      .o_link_timed   (link_timed),
+      .o_time_search  (time_search),
+      .o_time_coast   (time_coast),
+      .o_time_update  (time_update),
+      .o_account      (account),
+      .o_late         (batch_late),
+      .o_skipped      (batch_skipped),
+      .o_lost         (batch_lost),
+      .o_stop         (batch_stop),
+      .o_count        (batch_count),
+      .o_detect_drops (detect_drops),
+      .i_out_room     (out_room),
+      .o_eob_push     (eob_push),
+      .i_live_tracks  (o_live_tracks)
+  );
 
-  apv_tracks_seq u_seq (
+  apv_tracks_batch u_batch (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_desc        (i_desc),
-      .i_close_valid (i_close_valid),
-      .i_close_slot  (i_close_slot),
+      .i_close_seen  (close_seen),
+      .i_close_slot  (close_slot),
       .i_stop_valid  (i_stop_valid),
       .i_stop_frame  (i_stop_frame),
       .i_stop_empty  (i_stop_empty),
-      .o_ctx         (o_ctx),
-      .o_search_abort(o_search_abort),
-      .i_search_idle (i_search_idle),
-      .o_clear_valid (o_clear_valid),
-      .o_clear_count (o_clear_count),
-      .i_clear_done  (i_clear_done),
-      .o_phase       (phase),
-      .o_abort       (abort),
-      .o_mark        (mark),
-      .o_gap_limit   (gap_limit),
-      .o_frame_k1    (frame_k1),
-      .o_claim_start (claim_start),
-      .o_claim_round (claim_round),
-      .i_claim_busy  (claim_busy),
-      .o_sweep_start (sweep_start),
-      .o_sweep_mode  (sweep_mode),
-      .i_sweep_busy  (sweep_busy),
-      .o_walk_start  (walk_start),
-      .i_walk_busy   (walk_busy),
-      .i_rob_busy    (rob_busy),
-      .i_commit_busy (commit_busy),
-      .i_walk_idle   (walk_idle),
+      .i_frame_k     (frame_k),
+      .i_latest      (latest),
+      .o_known_k     (known_k),
+      .o_known_k1    (known_k1),
+      .o_last_k      (last_k),
+      .o_last_k1     (last_k1),
+      .o_count_k     (history_count_k),
+      .o_drops_k     (history_drops_k),
+      .o_count_k1    (history_count_k1),
+      .o_drops_k1    (history_drops_k1),
+      .i_idle        (link_idle),
+      .i_link_start  (link_start),
+      .i_link_timed  (link_timed),
+      .i_time_search (time_search),
+      .i_time_coast  (time_coast),
+      .i_time_update (time_update),
+      .i_account     (account),
+      .i_late        (batch_late),
+      .i_skipped     (batch_skipped),
+      .i_lost        (batch_lost),
+      .i_stop        (batch_stop),
+      .i_frame       (frame),
+      .i_count       (batch_count),
+      .i_detect_drops(detect_drops),
       .i_trk         (trk_event),
       .i_born        (born_event),
       .i_drop_table  (drop_table_event),
       .i_end_lost    (end_lost),
       .i_end_late    (end_late),
       .i_end_stop    (end_stop),
-      .i_out_room    (out_room),
-      .o_eob_push    (eob_push),
+      .i_eob_push    (eob_push),
       .o_eob         (eob_record),
       .o_stat        (o_stat),
       .i_live_tracks (o_live_tracks),
@@ -212,70 +308,89 @@ module apv_tracks
       .o_live      (o_live_tracks)
   );
 
+  // Count the live one-point tracks, so that a round skips a kind with no track
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      one_point_r <= '0;
+    end else begin
+      one_point_r <= one_point_r + COUNT_W'(born_event) - COUNT_W'(promoted_event) -
+          COUNT_W'(end_one_point);
+    end
+  end
+
   apv_tracks_claim u_claim (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_start           (claim_start),
-      .i_round           (claim_round),
-      .i_abort           (abort),
-      .o_busy            (claim_busy),
-      .i_hwm             (hwm),
-      .o_tab_valid       (claim_tab_valid),
-      .o_tab_req         (claim_tab_req),
-      .i_tab_rdata       (tab_rdata),
-      .o_lookup_valid    (claim_lookup_valid),
-      .i_lookup_ready    (i_lookup_ready && in_claim),
-      .o_lookup          (claim_lookup),
-      .i_lookup_rsp_valid(i_lookup_rsp_valid),
-      .i_lookup_rsp      (i_lookup_rsp),
-      .o_job_valid       (claim_job_valid),
-      .i_job_ready       (i_job_ready && in_claim),
-      .o_job             (claim_job),
-      .i_claim_applied   (i_claim_applied)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_begin            (claim_begin),
+      .i_start            (claim_start),
+      .i_round            (claim_round),
+      .i_halt             (claim_halt),
+      .i_abort            (claim_abort),
+      .o_busy             (claim_busy),
+      .i_hwm              (hwm),
+      .i_has_established  (o_live_tracks != one_point_r),
+      .i_has_one_point    (one_point_r != '0),
+      .o_tab_valid        (claim_tab_valid),
+      .o_tab_slot         (claim_tab_slot),
+      .i_tab_rdata        (tab_rdata),
+      .o_lookup_valid     (claim_lookup_valid),
+      .i_lookup_ready     (i_lookup_ready && in_claim),
+      .o_lookup           (claim_lookup),
+      .i_lookup_rsp_valid (i_lookup_rsp_valid && in_claim),
+      .i_lookup_rsp       (i_lookup_rsp),
+      .o_job_valid        (o_job_valid),
+      .i_job_ready        (i_job_ready),
+      .o_job              (o_job),
+      .i_claim_applied    (i_claim_applied),
+      .o_limit_established(limit_established),
+      .o_limit_one_point  (limit_one_point)
   );
 
   apv_tracks_sweep u_sweep (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_start           (sweep_start),
-      .i_mode            (sweep_mode),
-      .i_abort           (abort),
-      .o_busy            (sweep_busy),
-      .i_hwm             (hwm),
-      .i_mark            (mark),
-      .i_none_held       (o_ctx.empty_k1),
-      .i_gap_limit       (gap_limit),
-      .i_width           (o_ctx.width),
-      .i_height          (o_ctx.height),
-      .i_frame           (frame_k1),
-      .o_tab_valid       (sweep_tab_valid),
-      .o_tab_req         (sweep_tab_req),
-      .i_tab_rdata       (tab_rdata),
-      .o_lookup_valid    (sweep_lookup_valid),
-      .i_lookup_ready    (i_lookup_ready && in_sweep),
-      .o_lookup          (sweep_lookup),
-      .i_lookup_rsp_valid(i_lookup_rsp_valid),
-      .i_lookup_rsp      (i_lookup_rsp),
-      .i_out_room        (out_room),
-      .o_rec_push        (sweep_rec_push),
-      .o_rec             (sweep_record),
-      .o_end_lost        (end_lost),
-      .o_end_late        (end_late),
-      .o_end_stop        (end_stop)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_start            (sweep_start),
+      .i_mode             (sweep_mode),
+      .o_busy             (sweep_busy),
+      .o_counting         (sweep_counting),
+      .i_hwm              (hwm),
+      .i_claims           (sweep_claims),
+      .i_late             (sweep_late),
+      .i_limit_established(limit_established),
+      .i_limit_one_point  (limit_one_point),
+      .i_unheld           (unheld),
+      .i_free             (free),
+      .i_gap_limit        (gap_limit),
+      .i_width            (width),
+      .i_height           (height),
+      .i_frame            (frame),
+      .i_mark             (mark),
+      .o_tab_valid        (sweep_tab_valid),
+      .o_tab_req          (sweep_tab_req),
+      .i_tab_rdata        (tab_rdata),
+      .o_lookup_valid     (sweep_lookup_valid),
+      .i_lookup_ready     (i_lookup_ready && in_sweep),
+      .o_lookup           (sweep_lookup),
+      .i_lookup_rsp_valid (i_lookup_rsp_valid && in_sweep),
+      .i_lookup_rsp       (i_lookup_rsp),
+      .i_out_room         (out_room),
+      .o_rec_push         (sweep_rec_push),
+      .o_rec              (sweep_record),
+      .o_end_lost         (end_lost),
+      .o_end_late         (end_late),
+      .o_end_stop         (end_stop),
+      .o_end_one_point    (end_one_point)
   );
 
   apv_tracks_walk u_walk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (walk_start),
-      .i_abort       (abort),
-      .i_k1_reopened (k1_reopened),
+      .i_stop        (walk_stop),
       .o_busy        (walk_busy),
-      .o_idle        (walk_idle),
-      .i_slot_k      (o_ctx.slot_k),
-      .i_slot_k1     (o_ctx.slot_k1),
-      .i_width       (o_ctx.width),
-      .i_height      (o_ctx.height),
+      .i_slot        (walk_slot),
+      .i_width       (width),
+      .i_height      (height),
       .o_ps_req_valid(o_ps_req_valid),
       .i_ps_req_ready(i_ps_req_ready),
       .o_ps_req      (o_ps_req),
@@ -283,85 +398,53 @@ module apv_tracks
       .i_ps_rsp      (i_ps_rsp),
       .o_part_valid  (part_valid),
       .i_part_pop    (part_pop),
-      .o_part        (part),
-      .i_set_valid   (set_valid),
-      .i_set         (set_req),
-      .o_set_room    (set_room),
-      .o_set_k_seq   (set_k_seq)
+      .o_part        (part)
   );
 
-  apv_tracks_rob u_rob (
+  apv_tracks_update u_update (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_abort           (abort),
-      .o_busy            (rob_busy),
+      .i_start           (walk_start),
+      .i_claims          (update_claims),
+      .o_busy            (update_busy),
+      .i_frame           (frame),
+      .i_mark            (mark),
       .i_part_valid      (part_valid),
       .o_part_pop        (part_pop),
       .i_part            (part),
-      .o_lookup_valid    (rob_lookup_valid),
+      .o_lookup_valid    (update_lookup_valid),
       .i_lookup_ready    (i_lookup_ready && in_walk),
-      .o_lookup          (rob_lookup),
-      .i_lookup_rsp_valid(i_lookup_rsp_valid),
+      .o_lookup          (update_lookup),
+      .i_lookup_rsp_valid(i_lookup_rsp_valid && in_walk),
       .i_lookup_rsp      (i_lookup_rsp),
-      .o_job_valid       (rob_job_valid),
-      .i_job_ready       (i_job_ready && in_walk),
-      .o_job             (rob_job),
-      .i_birth_valid     (i_birth_valid),
-      .o_birth_ready     (o_birth_ready),
-      .i_birth           (i_birth),
-      .i_set_k_seq       (set_k_seq),
-      .o_head_valid      (head_valid),
-      .o_head            (head),
-      .i_retire          (retire),
-      .i_rejob           (rejob)
+      .o_tab_valid       (update_tab_valid),
+      .o_tab_req         (update_tab_req),
+      .i_tab_rdata       (tab_rdata),
+      .i_alloc_ok        (alloc_ok),
+      .i_alloc_slot      (alloc_slot),
+      .i_alloc_gen       (alloc_gen),
+      .i_table_full      (table_full),
+      .i_out_room        (out_room),
+      .o_rec_push        (update_rec_push),
+      .o_rec             (update_record),
+      .o_trk             (trk_event),
+      .o_born            (born_event),
+      .o_drop_table      (drop_table_event),
+      .o_promoted        (promoted_event)
   );
 
-  apv_tracks_commit u_commit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (walk_start),
-      .i_abort     (abort),
-      .o_busy      (commit_busy),
-      .i_frame_k   (o_ctx.frame_k),
-      .i_frame_k1  (frame_k1),
-      .i_slot_k    (o_ctx.slot_k),
-      .i_slot_k1   (o_ctx.slot_k1),
-      .i_mark      (mark),
-      .i_head_valid(head_valid),
-      .i_head      (head),
-      .o_retire    (retire),
-      .o_rejob     (rejob),
-      .o_tab_valid (commit_tab_valid),
-      .o_tab_req   (commit_tab_req),
-      .i_tab_rdata (tab_rdata),
-      .i_alloc_ok  (alloc_ok),
-      .i_alloc_slot(alloc_slot),
-      .i_alloc_gen (alloc_gen),
-      .i_table_full(table_full),
-      .i_out_room  (out_room),
-      .o_rec_push  (commit_rec_push),
-      .o_rec       (commit_record),
-      .i_set_room  (set_room),
-      .o_set_valid (set_valid),
-      .o_set       (set_req),
-      .o_trk       (trk_event),
-      .o_born      (born_event),
-      .o_drop_table(drop_table_event)
-  );
-
-  // Give the shared ports to the engine of the current phase
+  // Give the table and the look-up port to the engine of the current phase
   always_comb begin
     tab_valid = 1'b0;
-    tab_req = claim_tab_req;
+    tab_req = '0;
+    tab_req.op = TABLE_READ;
+    tab_req.slot = claim_tab_slot;
     o_lookup_valid = 1'b0;
     o_lookup = claim_lookup;
-    o_job_valid = 1'b0;
-    o_job = claim_job;
     case (phase)
       PHASE_CLAIM: begin
         tab_valid = claim_tab_valid;
         o_lookup_valid = claim_lookup_valid;
-        o_job_valid = claim_job_valid;
       end
       PHASE_SWEEP: begin
         tab_valid = sweep_tab_valid;
@@ -370,12 +453,10 @@ module apv_tracks
         o_lookup = sweep_lookup;
       end
       PHASE_WALK: begin
-        tab_valid = commit_tab_valid;
-        tab_req = commit_tab_req;
-        o_lookup_valid = rob_lookup_valid;
-        o_lookup = rob_lookup;
-        o_job_valid = rob_job_valid;
-        o_job = rob_job;
+        tab_valid = update_tab_valid;
+        tab_req = update_tab_req;
+        o_lookup_valid = update_lookup_valid;
+        o_lookup = update_lookup;
       end
       default: begin
       end
@@ -384,12 +465,12 @@ module apv_tracks
 
   // Merge the record sources, only one of which is active
   always_comb begin
-    out_push   = sweep_rec_push || commit_rec_push || eob_push;
+    out_push   = sweep_rec_push || update_rec_push || eob_push;
     out_record = eob_record;
     if (sweep_rec_push) begin
       out_record = sweep_record;
-    end else if (commit_rec_push) begin
-      out_record = commit_record;
+    end else if (update_rec_push) begin
+      out_record = update_record;
     end
   end
 
@@ -406,38 +487,27 @@ module apv_tracks
   );
 
 `ifndef SYNTHESIS
-  logic deadline_seen_r;
   logic in_linking;
 
-  // Remember that frame k+3 closed during this linking
   assign in_linking = phase != PHASE_NONE;
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deadline_seen_r <= 1'b0;
-    end else if (!in_linking) begin
-      deadline_seen_r <= 1'b0;
-    end else if (i_close_valid && (i_close_slot == o_ctx.slot_k - 1'b1)) begin
-      deadline_seen_r <= 1'b1;
-    end
-  end
-
-  a_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (deadline_seen_r || (in_linking && i_close_valid && (i_close_slot == o_ctx.slot_k - 1'b1)))
-      |-> !(o_ps_req_valid && (o_ps_req.op != PS_SET || o_ps_req.slot == o_ctx.slot_k)))
-  else $error("apv_tracks store read after frame k+3 closed");
 
   a_one_record_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {sweep_rec_push, commit_rec_push, eob_push}
+      {sweep_rec_push, update_rec_push, eob_push}
   ))
   else $error("apv_tracks two record sources in one cycle");
 
   a_one_table_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {claim_tab_valid, sweep_tab_valid, commit_tab_valid}
+      {claim_tab_valid, sweep_tab_valid, update_tab_valid}
   ))
   else $error("apv_tracks two engines on the track table");
+
+  a_engine_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (claim_tab_valid -> in_claim) && (sweep_tab_valid -> in_sweep) &&
+      (update_tab_valid -> in_walk))
+  else $error("apv_tracks engine used the table outside its phase");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_linking && $past(
@@ -447,15 +517,19 @@ module apv_tracks
   ))
   else $error("apv_tracks context changed during a linking");
 
+  a_one_point_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_point_r <= o_live_tracks)
+  else $error("apv_tracks more one-point tracks than live tracks");
+
   a_stop_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      eob_push && eob_record[REC_W-6] |-> o_live_tracks == '0)
+      eob_push && eob_record[REC_W-6] |-> o_live_tracks == '0 && one_point_r == '0)
   else $error("apv_tracks live tracks left after the stop batch");
 
-  a_empty_frame_unread :
+  a_walk_slot_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_linking && o_ctx.empty_k1 |-> !o_ps_req_valid || o_ps_req.slot != o_ctx.slot_k1)
-  else $error("apv_tracks read of an empty frame");
+      o_ps_req_valid |-> in_walk && (o_ps_req.slot == walk_slot))
+  else $error("apv_tracks store read outside the walk");
 
   a_width_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

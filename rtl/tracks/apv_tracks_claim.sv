@@ -8,101 +8,125 @@ module apv_tracks_claim
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_begin,
     input  logic               i_start,
     input  logic [ROUND_W-1:0] i_round,
+    input  logic               i_halt,
     input  logic               i_abort,
     output logic               o_busy,
     input  logic [COUNT_W-1:0] i_hwm,
+    input  logic               i_has_established,
+    input  logic               i_has_one_point,
 
-    // Track table
-    output logic       o_tab_valid,
-    output table_req_t o_tab_req,
-    input  track_t     i_tab_rdata,
+    // Track table reads
+    output logic               o_tab_valid,
+    output logic   [TRK_W-1:0] o_tab_slot,
+    input  track_t             i_tab_rdata,
 
     // Round state look-up
     output logic        o_lookup_valid,
     input  logic        i_lookup_ready,
     output lookup_req_t o_lookup,
     input  logic        i_lookup_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // The claim entry half serves the walk
     input  lookup_rsp_t i_lookup_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Search jobs
     output logic o_job_valid,
     input  logic i_job_ready,
     output job_t o_job,
-    input  logic i_claim_applied
+    input  logic i_claim_applied,
+
+    // Round-1 searches issued so far, by kind, as a slot bound
+    output logic [COUNT_W-1:0] o_limit_established,
+    output logic [COUNT_W-1:0] o_limit_one_point
 );
 
   localparam int unsigned FIFO_COUNT_W = $clog2(JOB_DEPTH + 1);
 
-  logic                      active_r;
-  logic                      active_nxt;
-  logic   [     ROUND_W-1:0] round_r;
-  logic   [     COUNT_W-1:0] index_r;
-  logic   [     COUNT_W-1:0] index_nxt;
-  logic   [     COUNT_W-1:0] issued_r;
-  logic   [     COUNT_W-1:0] issued_nxt;
-  logic   [     COUNT_W-1:0] applied_r;
-  logic   [     COUNT_W-1:0] applied_nxt;
-  logic                      stage1_valid_r;
-  logic   [       TRK_W-1:0] stage1_track_r;
-  logic                      stage2_valid_r;
-  logic   [       TRK_W-1:0] stage2_track_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // Age, gap and generation do not go to search
-  track_t                    stage2_entry_r;
+  typedef enum logic [1:0] {
+    PASS_IDLE        = 2'd0,
+    PASS_ESTABLISHED = 2'd1,
+    PASS_ONE_POINT   = 2'd2,
+    PASS_WAIT        = 2'd3
+  } pass_e;
+
+  pass_e                         pass_r;
+  pass_e                         pass_nxt;
+  logic       [     ROUND_W-1:0] round_r;
+  logic                          stop_r;
+  logic                          stopping;
+  logic       [     COUNT_W-1:0] issued_r;
+  logic       [     COUNT_W-1:0] issued_nxt;
+  logic       [     COUNT_W-1:0] applied_r;
+  logic       [     COUNT_W-1:0] applied_nxt;
+  logic       [     COUNT_W-1:0] limit_est_r;
+  logic       [     COUNT_W-1:0] limit_est_nxt;
+  logic       [     COUNT_W-1:0] limit_op_r;
+  logic       [     COUNT_W-1:0] limit_op_nxt;
+
+  logic                          scan_start;
+  logic                          scan_busy;
+  logic                          scan_valid;
+  logic                          scan_pop;
+  scan_item_t                    scan_item;
+  logic                          pending;
+  logic                          kind_match;
+  logic                          push;
+  job_t                          push_job;
+  logic                          fifo_full;
+  logic                          fifo_empty;
+  logic                          fifo_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // The full flag bounds the queue
+  logic       [FIFO_COUNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                          job_taken;
+  logic                          sub_done;
 
-  logic                      pass_left;
-  logic                      credit;
-  logic                      issue;
-  logic                      needs_state;
-  logic                      pending;
-  logic                      push;
-  job_t                      push_job;
-  logic                      fifo_full;
-  logic                      fifo_empty;
-  logic                      fifo_pop;
-  logic   [FIFO_COUNT_W-1:0] fifo_count;
-  logic                      drained;
-  logic                      finished;
+  assign stopping = stop_r || i_halt || i_abort;
 
-  assign needs_state = round_r != 2'd1;
-  assign pass_left = index_r < i_hwm;
+  apv_tracks_scan u_scan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (scan_start),
+      .i_need_state      ((i_start ? i_round : round_r) != 2'd1),
+      .i_match_kind      (1'b1),
+      .i_one_point       (pass_nxt == PASS_ONE_POINT),
+      .i_stop            (stopping),
+      .i_limit           (i_hwm),
+      .o_busy            (scan_busy),
+      .i_port_free       (1'b1),
+      .o_tab_valid       (o_tab_valid),
+      .o_tab_slot        (o_tab_slot),
+      .i_tab_rdata       (i_tab_rdata),
+      .o_lookup_valid    (o_lookup_valid),
+      .i_lookup_ready    (i_lookup_ready),
+      .o_lookup          (o_lookup),
+      .i_lookup_rsp_valid(i_lookup_rsp_valid),
+      .i_lookup_rsp      (i_lookup_rsp),
+      .o_valid           (scan_valid),
+      .i_pop             (scan_pop),
+      .o_item            (scan_item)
+  );
 
-  // Reserve job FIFO space for every read in flight
-  assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)) < JOB_DEPTH;
-  assign issue = active_r && !i_abort && pass_left && credit && (!needs_state || i_lookup_ready);
-
-  // Read the track and its round state together
-  always_comb begin
-    o_tab_valid = issue;
-    o_tab_req = '0;
-    o_tab_req.op = TABLE_READ;
-    o_tab_req.slot = TRK_W'(index_r);
-    o_lookup_valid = active_r && !i_abort && pass_left && credit && needs_state;
-    o_lookup.kind = LOOKUP_STATE;
-    o_lookup.index = PART_W'(index_r);
-  end
-
-  // Pick the tracks that claim in this round
+  // Pick the tracks of this kind that claim in this round
   always_comb begin
     case (round_r)
       2'd1: pending = 1'b1;
-      2'd2: pending = i_lookup_rsp.state.pend2;
-      default: pending = i_lookup_rsp.state.pend3;
+      2'd2: pending = scan_item.state.pend2;
+      default: pending = scan_item.state.pend3;
     endcase
-    push = stage2_valid_r && stage2_entry_r.valid && pending && !i_abort;
+    kind_match = scan_item.entry.one_point == (pass_r == PASS_ONE_POINT);
+    scan_pop = scan_valid && (stopping || !fifo_full);
+    push = scan_pop && !stopping && scan_item.entry.valid && kind_match && pending;
     push_job = '0;
-    push_job.kind = JOB_TRACK;
-    push_job.track = stage2_track_r;
+    push_job.kind = scan_item.entry.one_point ? JOB_ONE_POINT : JOB_ESTABLISHED;
+    push_job.track = scan_item.slot;
     push_job.round = round_r;
-    push_job.rank = (round_r == 2'd1) ? '0 : i_lookup_rsp.state.rank + 1'b1;
-    push_job.px = stage2_entry_r.px;
-    push_job.py = {1'b0, stage2_entry_r.py};
-    push_job.vx = stage2_entry_r.vx;
-    push_job.vy = stage2_entry_r.vy;
+    push_job.rank = (round_r == 2'd1) ? '0 : scan_item.state.rank + 1'b1;
+    push_job.px = scan_item.entry.px;
+    push_job.py = {1'b0, scan_item.entry.py};
+    push_job.vx = scan_item.entry.vx;
+    push_job.vy = scan_item.entry.vy;
   end
 
   apv_fifo #(
@@ -120,91 +144,147 @@ module apv_tracks_claim
       .o_count(fifo_count)
   );
 
-  // Drop queued jobs on abort
-  assign o_job_valid = !fifo_empty && !i_abort;
-  assign fifo_pop = !fifo_empty && (i_abort || i_job_ready);
+  // Drop queued jobs once the deadline stops the rounds
+  assign o_job_valid = !fifo_empty && !stopping;
+  assign fifo_pop = !fifo_empty && (stopping || i_job_ready);
+  assign job_taken = o_job_valid && i_job_ready;
 
-  assign drained = !stage1_valid_r && !stage2_valid_r && fifo_empty;
-  assign finished = active_r && drained && (i_abort || (!pass_left && (applied_r == issued_r)));
-  assign o_busy = active_r || i_start;
+  // A sub-pass ends when its scan is drained and search has taken every job
+  assign sub_done = !scan_busy && fifo_empty;
 
-  // Step the pass and count jobs against applied claims
   always_comb begin
-    active_nxt  = active_r;
-    index_nxt   = index_r;
-    issued_nxt  = issued_r;
-    applied_nxt = applied_r;
+    pass_nxt = pass_r;
+    scan_start = 1'b0;
+    limit_est_nxt = limit_est_r;
+    limit_op_nxt = limit_op_r;
+    issued_nxt = issued_r + COUNT_W'(job_taken);
+    applied_nxt = applied_r + COUNT_W'(i_claim_applied && (pass_r != PASS_IDLE));
+
+    // Note the last round-1 search handed over of each kind
+    if (job_taken && (round_r == 2'd1)) begin
+      if (o_job.kind == JOB_ONE_POINT) begin
+        limit_op_nxt = COUNT_W'(o_job.track) + 1'b1;
+      end else begin
+        limit_est_nxt = COUNT_W'(o_job.track) + 1'b1;
+      end
+    end
+
+    case (pass_r)
+      PASS_ESTABLISHED: begin
+        if (stopping) begin
+          pass_nxt = PASS_WAIT;
+        end else if (sub_done) begin
+          if (round_r == 2'd1) begin
+            limit_est_nxt = '1;
+          end
+          if (i_has_one_point) begin
+            scan_start = 1'b1;
+            pass_nxt   = PASS_ONE_POINT;
+          end else begin
+            if (round_r == 2'd1) begin
+              limit_op_nxt = '1;
+            end
+            pass_nxt = PASS_WAIT;
+          end
+        end
+      end
+      PASS_ONE_POINT: begin
+        if (stopping) begin
+          pass_nxt = PASS_WAIT;
+        end else if (sub_done) begin
+          if (round_r == 2'd1) begin
+            limit_op_nxt = '1;
+          end
+          pass_nxt = PASS_WAIT;
+        end
+      end
+      PASS_WAIT: begin
+        if (!scan_busy && fifo_empty && (i_abort || (applied_r == issued_r))) begin
+          pass_nxt = PASS_IDLE;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // Start the established sub-pass, or skip a kind that has no live track
     if (i_start) begin
-      active_nxt  = 1'b1;
-      index_nxt   = '0;
       issued_nxt  = '0;
       applied_nxt = '0;
-    end else begin
-      if (issue) begin
-        index_nxt = index_r + 1'b1;
+      if (i_has_established) begin
+        scan_start = 1'b1;
+        pass_nxt   = PASS_ESTABLISHED;
+      end else if (i_has_one_point) begin
+        scan_start = 1'b1;
+        pass_nxt   = PASS_ONE_POINT;
+      end else begin
+        pass_nxt = PASS_WAIT;
       end
-      if (o_job_valid && i_job_ready) begin
-        issued_nxt = issued_r + 1'b1;
+      if (i_round == 2'd1) begin
+        limit_est_nxt = i_has_established ? '0 : '1;
+        limit_op_nxt  = i_has_one_point ? '0 : '1;
       end
-      if (i_claim_applied && active_r) begin
-        applied_nxt = applied_r + 1'b1;
-      end
-      if (finished) begin
-        active_nxt = 1'b0;
-      end
+    end
+    if (i_begin) begin
+      limit_est_nxt = '0;
+      limit_op_nxt  = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
+      pass_r <= PASS_IDLE;
       round_r <= 2'd1;
-      index_r <= '0;
+      stop_r <= 1'b0;
       issued_r <= '0;
       applied_r <= '0;
-      stage1_valid_r <= 1'b0;
-      stage2_valid_r <= 1'b0;
+      limit_est_r <= '0;
+      limit_op_r <= '0;
     end else begin
-      active_r  <= active_nxt;
-      index_r   <= index_nxt;
-      issued_r  <= issued_nxt;
+      pass_r <= pass_nxt;
+      issued_r <= issued_nxt;
       applied_r <= applied_nxt;
+      limit_est_r <= limit_est_nxt;
+      limit_op_r <= limit_op_nxt;
       if (i_start) begin
         round_r <= i_round;
       end
-      stage1_valid_r <= issue;
-      stage2_valid_r <= stage1_valid_r;
+      if (i_start || i_begin) begin
+        stop_r <= 1'b0;
+      end else if (i_halt || i_abort) begin
+        stop_r <= 1'b1;
+      end
     end
   end
 
-  // Align the table word with the look-up response
-  always_ff @(posedge i_clk) begin
-    stage1_track_r <= TRK_W'(index_r);
-    stage2_track_r <= stage1_track_r;
-    stage2_entry_r <= i_tab_rdata;
-  end
+  assign o_busy = (pass_r != PASS_IDLE) || i_start;
+  assign o_limit_established = limit_est_r;
+  assign o_limit_one_point = limit_op_r;
 
 `ifndef SYNTHESIS
-  a_state_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_valid_r && needs_state |-> i_lookup_rsp_valid)
-  else $error("apv_tracks_claim round state missing");
-
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full)
   else $error("apv_tracks_claim job FIFO overflow");
 
   a_applied_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      active_r && !i_abort |-> applied_r <= issued_r)
+      (pass_r != PASS_IDLE) && !stop_r |-> applied_r <= issued_r)
   else $error("apv_tracks_claim more claims applied than jobs issued");
 
-  a_job_stable :
+  a_established_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid && !i_job_ready && !i_abort |=> $stable(
+      job_taken && (o_job.kind == JOB_ESTABLISHED) |-> pass_r == PASS_ESTABLISHED)
+  else $error("apv_tracks_claim established search after a one-point search");
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid && !i_job_ready |=> $stable(
       o_job
-  ) || i_abort)
+  ) || stopping)
   else $error("apv_tracks_claim job changed under back-pressure");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> pass_r == PASS_IDLE)
+  else $error("apv_tracks_claim round started while busy");
 `endif
 
 endmodule

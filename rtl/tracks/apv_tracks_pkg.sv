@@ -4,13 +4,12 @@ package apv_tracks_pkg;
 
   import apv_pkg::*;
 
-  // Positions y fit in 15 bits because the height is at most 1024 rows
+  // The track table wrapper registers its inputs, so read data returns two cycles after the request
+  localparam int unsigned TABLE_LATENCY = 2;
   localparam int unsigned PY_W = POS_W - 1;
-  localparam int unsigned ROB_DEPTH = 1 << JOB_TAG_W;
-  localparam int unsigned ROB_W = JOB_TAG_W;
-  localparam int unsigned SEQ_W = 6;
-  localparam int unsigned RING_DEPTH = 32;
-  localparam int unsigned RING_W = 5;
+  localparam int unsigned SCAN_DEPTH = 8;
+  localparam int unsigned HISTORY = 32;
+  localparam int unsigned HISTORY_W = 5;
   localparam int unsigned OUT_RECORDS = 32;
   localparam int unsigned OUT_MARGIN = 8;
   localparam int unsigned REC_W = 128;
@@ -18,12 +17,14 @@ package apv_tracks_pkg;
   localparam logic signed [VEL_W-1:0] VEL_MAX = 11'sd1023;
   localparam logic [AGE_W-1:0] AGE_MAX = 12'd4095;
 
-  // Track table entry, 77 bits. The mark holds the parity of the linking that last gave the
-  // track its outcome, so the late pass can find the tracks that are still waiting for one.
+  // Track table entry, 78 bits. Positions y fit in 15 bits because the height is at most 1,024
+  // rows. The mark holds the parity of the batch that last moved or started the track, so that
+  // a cut walk can find the tracks it never reached. A free entry keeps the next free slot in px.
   typedef struct packed {
     logic [POS_W-1:0]        px;
     logic [PY_W-1:0]         py;
     logic                    mark;
+    logic                    one_point;
     logic signed [VEL_W-1:0] vx;
     logic signed [VEL_W-1:0] vy;
     logic [GEN_W-1:0]        gen;
@@ -57,11 +58,19 @@ package apv_tracks_pkg;
 
   typedef enum logic [1:0] {
     SWEEP_COAST = 2'd0,
-    SWEEP_LATE  = 2'd1,
-    SWEEP_STOP  = 2'd2
+    SWEEP_SKIP  = 2'd1,
+    SWEEP_STOP  = 2'd2,
+    SWEEP_CUT   = 2'd3
   } sweep_mode_e;
 
-  // One frame-(k+1) particle of the walk
+  // One track as a table scan returns it
+  typedef struct packed {
+    logic [TRK_W-1:0] slot;
+    track_t           entry;
+    round_state_t     state;
+  } scan_item_t;
+
+  // One particle of the walk
   typedef struct packed {
     logic [PART_W-1:0] index;
     logic [POS_W-1:0]  x;
@@ -70,30 +79,6 @@ package apv_tracks_pkg;
     logic              sat;
     logic              fallback;
   } particle_t;
-
-  typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [PART_W-1:0] addr;
-  } set_req_t;
-
-  // Reorder buffer entries of the update and birth pass
-  typedef enum logic [2:0] {
-    ROB_FREE   = 3'd0,
-    ROB_LOOKUP = 3'd1,
-    ROB_HELD   = 3'd2,
-    ROB_NEED   = 3'd3,
-    ROB_WAIT   = 3'd4,
-    ROB_DONE   = 3'd5,
-    ROB_REJOB  = 3'd6
-  } rob_state_e;
-
-  typedef struct packed {
-    rob_state_e       state;
-    particle_t        part;
-    logic [TRK_W-1:0] holder;
-    birth_t           birth;
-    logic [SEQ_W-1:0] mark_seq;
-  } rob_entry_t;
 
   typedef logic [REC_W-1:0] rec_t;
 

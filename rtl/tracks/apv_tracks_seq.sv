@@ -4,8 +4,8 @@ module apv_tracks_seq
   import apv_pkg::*;
   import apv_tracks_pkg::*;
 #(
-    parameter int unsigned DRAIN_CYCLES = 8,
-    parameter int unsigned HISTORY = 32
+    parameter int unsigned MAX_TRACKS   = 8192,
+    parameter int unsigned DRAIN_CYCLES = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,316 +15,259 @@ module apv_tracks_seq
     input logic                    i_close_valid,
     input logic       [SLOT_W-1:0] i_close_slot,
 
-    // End of an epoch
-    input logic               i_stop_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // Only the history index bits name the last frame
-    input logic [FRAME_W-1:0] i_stop_frame,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic               i_stop_empty,
+    // Count history of the batch unit
+    output logic               o_close_seen,
+    output logic [ SLOT_W-1:0] o_close_slot,
+    output logic [FRAME_W-1:0] o_frame_k,
+    output logic [FRAME_W-1:0] o_latest,
+    input  logic               i_known_k,
+    input  logic               i_known_k1,
+    input  logic               i_last_k,
+    input  logic               i_last_k1,
+    input  logic [COUNT_W-1:0] i_count_k,
+    input  logic [   DROP_W:0] i_drops_k,
+    input  logic [COUNT_W-1:0] i_count_k1,
+    input  logic [   DROP_W:0] i_drops_k1,
 
-    // Linking context and search control
-    output link_ctx_t o_ctx,
-    output logic      o_search_abort,
-    input  logic      i_search_idle,
-
-    // Claim table clear
-    output logic               o_clear_valid,
-    output logic [COUNT_W-1:0] o_clear_count,
-    input  logic               i_clear_done,
+    // Linking context, search and claim table control
+    output link_ctx_t               o_ctx,
+    output logic                    o_search_abort,
+    input  logic                    i_search_idle,
+    output logic                    o_clear_valid,
+    output logic      [COUNT_W-1:0] o_clear_count,
+    input  logic                    i_clear_done,
+    input  logic      [COUNT_W-1:0] i_held_count,
 
     // Engine control
     output phase_e                    o_phase,
-    output logic                      o_abort,
+    output logic        [FRAME_W-1:0] o_frame,
     output logic                      o_mark,
+    output logic        [ SLOT_W-1:0] o_walk_slot,
+    output logic        [  DIM_W-1:0] o_width,
+    output logic        [  DIM_W-1:0] o_height,
     output logic        [  GAP_W-1:0] o_gap_limit,
-    output logic        [FRAME_W-1:0] o_frame_k1,
+    output logic                      o_claim_begin,
     output logic                      o_claim_start,
     output logic        [ROUND_W-1:0] o_claim_round,
+    output logic                      o_claim_halt,
+    output logic                      o_claim_abort,
     input  logic                      i_claim_busy,
     output logic                      o_sweep_start,
     output sweep_mode_e               o_sweep_mode,
+    output logic                      o_sweep_claims,
+    output logic                      o_sweep_late,
+    output logic        [COUNT_W-1:0] o_unheld,
+    output logic        [COUNT_W-1:0] o_free,
     input  logic                      i_sweep_busy,
     output logic                      o_walk_start,
+    output logic                      o_walk_stop,
+    output logic                      o_update_claims,
     input  logic                      i_walk_busy,
-    input  logic                      i_rob_busy,
-    input  logic                      i_commit_busy,
-    input  logic                      i_walk_idle,
+    input  logic                      i_update_busy,
 
-    // Batch events
-    input logic i_trk,
-    input logic i_born,
-    input logic i_drop_table,
-    input logic i_end_lost,
-    input logic i_end_late,
-    input logic i_end_stop,
+    // Batch state
+    output logic               o_idle,
+    output logic               o_link_start,
+    output logic               o_link_timed,
+    output logic               o_time_search,
+    output logic               o_time_coast,
+    output logic               o_time_update,
+    output logic               o_account,
+    output logic               o_late,
+    output logic               o_skipped,
+    output logic               o_lost,
+    output logic               o_stop,
+    output logic [COUNT_W-1:0] o_count,
+    output logic [   DROP_W:0] o_detect_drops,
 
     // End of batch
-    input  logic      i_out_room,
-    output logic      o_eob_push,
-    output rec_t      o_eob,
-    output stat_evt_t o_stat,
-
-    // Linking time
-    input  logic       [COUNT_W-1:0] i_live_tracks,
-    output logic                     o_perf_valid,
-    output link_perf_t               o_perf
+    input  logic               i_out_room,
+    output logic               o_eob_push,
+    input  logic [COUNT_W-1:0] i_live_tracks
 );
 
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned HISTORY_W = $clog2(HISTORY);
-  localparam int unsigned PENDING_W = DROP_W + 2;
   localparam int unsigned DETECT_W = DROP_W + 1;
 
   typedef enum logic [3:0] {
     SEQ_IDLE       = 4'd0,
-    SEQ_CLEAR      = 4'd1,
-    SEQ_CLEAR_WAIT = 4'd2,
-    SEQ_ROUND      = 4'd3,
-    SEQ_COAST      = 4'd4,
-    SEQ_WALK       = 4'd5,
-    SEQ_ABORT      = 4'd6,
-    SEQ_LATE       = 4'd7,
-    SEQ_ACCOUNT    = 4'd8,
-    SEQ_EOB        = 4'd9,
-    SEQ_FINISH     = 4'd10,
-    SEQ_STOP       = 4'd11
+    SEQ_FIRST      = 4'd1,
+    SEQ_CLEAR      = 4'd2,
+    SEQ_CLEAR_WAIT = 4'd3,
+    SEQ_ROUND      = 4'd4,
+    SEQ_DRAIN      = 4'd5,
+    SEQ_ABANDON    = 4'd6,
+    SEQ_SETTLE     = 4'd7,
+    SEQ_COAST      = 4'd8,
+    SEQ_WALK       = 4'd9,
+    SEQ_STOP       = 4'd10,
+    SEQ_ACCOUNT    = 4'd11,
+    SEQ_EOB        = 4'd12,
+    SEQ_FINISH     = 4'd13,
+    SEQ_CUT        = 4'd14
   } seq_e;
 
-  seq_e                        state_r;
-  seq_e                        state_nxt;
-  phase_e                      phase_r;
-  phase_e                      phase_nxt;
-  logic        [  ROUND_W-1:0] round_r;
-  logic        [  ROUND_W-1:0] round_nxt;
-  logic                        started_r;
-  logic                        started_nxt;
-  logic        [  FRAME_W-1:0] next_k_r;
-  logic        [  FRAME_W-1:0] next_k_nxt;
-  logic        [  FRAME_W-1:0] latest_r;
-  logic        [  FRAME_W-1:0] latest_nxt;
-  logic                        close_seen_r;
-  logic        [   SLOT_W-1:0] close_slot_r;
-  logic                        late_r;
-  logic                        late_nxt;
-  logic                        skipped_r;
-  logic                        skipped_nxt;
-  logic                        stop_r;
-  logic                        stop_nxt;
-  logic                        store_stop_r;
-  logic                        store_stop_nxt;
-  link_ctx_t                   ctx_r;
-  link_ctx_t                   ctx_nxt;
-  logic        [    GAP_W-1:0] gap_limit_r;
-  logic        [    GAP_W-1:0] gap_limit_nxt;
-  logic        [  COUNT_W-1:0] count_k_r;
-  logic        [  COUNT_W-1:0] count_k_nxt;
-  logic        [  COUNT_W-1:0] count_k1_r;
-  logic        [  COUNT_W-1:0] count_k1_nxt;
-  logic        [ DETECT_W-1:0] detect_drops_r;
-  logic        [ DETECT_W-1:0] detect_drops_nxt;
-  logic        [    EVT_W-1:0] trk_count_r;
-  logic        [    EVT_W-1:0] trk_count_nxt;
-  logic        [    EVT_W-1:0] new_count_r;
-  logic        [    EVT_W-1:0] new_count_nxt;
-  logic        [    EVT_W-1:0] end_count_r;
-  logic        [    EVT_W-1:0] end_count_nxt;
-  logic        [    EVT_W-1:0] trk_prev_r;
-  logic        [    EVT_W-1:0] trk_prev_nxt;
-  logic        [    EVT_W-1:0] link_drops_r;
-  logic        [    EVT_W-1:0] link_drops_nxt;
-  logic        [  DRAIN_W-1:0] drain_r;
-  logic        [  DRAIN_W-1:0] drain_nxt;
-  logic                        clear_r;
-  logic                        clear_nxt;
-  logic                        claim_start_r;
-  logic                        claim_start_nxt;
-  logic                        sweep_start_r;
-  logic                        sweep_start_nxt;
-  sweep_mode_e                 sweep_mode_r;
-  sweep_mode_e                 sweep_mode_nxt;
-  logic                        walk_start_r;
-  logic                        walk_start_nxt;
-  logic        [PENDING_W-1:0] unlinked_pending_r;
-  logic        [PENDING_W-1:0] unlinked_pending_nxt;
-  logic        [PENDING_W-1:0] late_pending_r;
-  logic        [PENDING_W-1:0] late_pending_nxt;
-  stat_evt_t                   stat_r;
-  stat_evt_t                   stat_nxt;
-  link_perf_t                  perf_r;
-  link_perf_t                  perf_nxt;
+  seq_e                       state_r;
+  seq_e                       state_nxt;
+  phase_e                     phase_r;
+  phase_e                     phase_nxt;
+  logic        [ ROUND_W-1:0] round_r;
+  logic        [ ROUND_W-1:0] round_nxt;
+  logic                       started_r;
+  logic                       started_nxt;
+  logic                       first_due_r;
+  logic                       first_due_nxt;
+  logic                       first_r;
+  logic                       first_nxt;
+  logic        [ FRAME_W-1:0] next_k_r;
+  logic        [ FRAME_W-1:0] next_k_nxt;
+  logic        [ FRAME_W-1:0] latest_r;
+  logic        [ FRAME_W-1:0] latest_nxt;
+  logic                       close_seen_r;
+  logic        [  SLOT_W-1:0] close_slot_r;
+  logic                       late_r;
+  logic                       late_nxt;
+  logic                       skipped_r;
+  logic                       skipped_nxt;
+  logic                       lost_r;
+  logic                       lost_nxt;
+  logic                       stop_r;
+  logic                       stop_nxt;
+  logic                       claims_r;
+  logic                       claims_nxt;
+  logic                       walk_r;
+  logic                       walk_nxt;
+  logic                       cut_r;
+  logic                       cut_nxt;
+  link_ctx_t                  ctx_r;
+  link_ctx_t                  ctx_nxt;
+  logic        [ FRAME_W-1:0] frame_r;
+  logic        [ FRAME_W-1:0] frame_nxt;
+  logic        [  SLOT_W-1:0] walk_slot_r;
+  logic        [  SLOT_W-1:0] walk_slot_nxt;
+  logic        [   GAP_W-1:0] gap_limit_r;
+  logic        [   GAP_W-1:0] gap_limit_nxt;
+  logic        [ COUNT_W-1:0] count_r;
+  logic        [ COUNT_W-1:0] count_nxt;
+  logic        [DETECT_W-1:0] detect_drops_r;
+  logic        [DETECT_W-1:0] detect_drops_nxt;
+  logic        [ COUNT_W-1:0] unheld_r;
+  logic        [ COUNT_W-1:0] unheld_nxt;
+  logic        [ COUNT_W-1:0] free_r;
+  logic        [ COUNT_W-1:0] free_nxt;
+  logic        [ DRAIN_W-1:0] drain_r;
+  logic        [ DRAIN_W-1:0] drain_nxt;
+  logic                       clear_r;
+  logic                       clear_nxt;
+  logic                       claim_begin_r;
+  logic                       claim_begin_nxt;
+  logic                       claim_start_r;
+  logic                       claim_start_nxt;
+  logic                       sweep_start_r;
+  logic                       sweep_start_nxt;
+  sweep_mode_e                sweep_mode_r;
+  sweep_mode_e                sweep_mode_nxt;
+  logic                       walk_start_r;
+  logic                       walk_start_nxt;
 
-  logic        [  COUNT_W-1:0] history_count_r      [HISTORY];
-  logic        [ DETECT_W-1:0] history_drops_r      [HISTORY];
-  logic        [  HISTORY-1:0] history_valid_r;
-  logic        [HISTORY_W-1:0] close_entry;
-  logic        [  HISTORY-1:0] last_mark_r;
-  logic        [HISTORY_W-1:0] stop_entry;
-  logic                        last_k;
-  logic                        last_k1;
-  logic                        empty_k1;
-  logic                        empty_k2;
-  logic        [  FRAME_W-1:0] frames_needed;
-  logic        [   SLOT_W-1:0] slot_link;
-  logic        [   SLOT_W-1:0] slot_geom;
+  logic        [ FRAME_W-1:0] frame_k1;
+  logic        [ FRAME_W-1:0] frame_k2;
+  logic        [  SLOT_W-1:0] slot_k;
+  logic        [  SLOT_W-1:0] slot_k1;
+  logic        [  SLOT_W-1:0] slot_k2;
+  logic        [ FRAME_W-1:0] distance;
+  logic                       empty_k1;
+  logic                       empty_k2;
+  logic        [ FRAME_W-1:0] frames_needed;
+  logic                       close_pending;
+  logic                       may_first;
+  logic                       may_start;
+  logic                       deadline_passed;
+  logic                       intact_k;
+  logic                       intact;
+  logic        [  SLOT_W-1:0] slot_link;
+  logic        [  SLOT_W-1:0] slot_geom;
+  logic        [        31:0] r1_sq;
+  logic        [        31:0] r2_sq;
+  logic        [        31:0] rb_sq;
+  logic                       in_rounds;
+  logic                       deadline;
+  logic                       reopened;
 
-  logic        [  FRAME_W-1:0] frame_k1;
-  logic        [  FRAME_W-1:0] frame_k2;
-  logic        [   SLOT_W-1:0] slot_k;
-  logic        [   SLOT_W-1:0] slot_k1;
-  logic        [   SLOT_W-1:0] slot_k2;
-  logic        [  FRAME_W-1:0] distance;
-  logic                        close_pending;
-  logic                        may_start;
-  logic                        deadline_passed;
-  logic                        intact;
-  logic                        running;
-  logic                        close_k3;
-  logic                        deadline;
-  logic                        engines_quiet;
-  logic        [      EVT_W:0] linked;
-  logic        [      EVT_W:0] unlinked;
-  logic        [         31:0] r1_sq;
-  logic        [         31:0] r2_sq;
-  logic        [         31:0] rb_sq;
-  logic        [    EVT_W-1:0] detect_field;
-  logic        [HISTORY_W-1:0] entry_k;
-  logic        [HISTORY_W-1:0] entry_k1;
-  logic                        known_k;
-  logic                        known_k1;
-  logic        [  COUNT_W-1:0] count_hist_k;
-  logic        [  COUNT_W-1:0] count_hist_k1;
-  logic        [ DETECT_W-1:0] drops_hist_k1;
-
-  // Count up, holding at the top
-  function automatic logic [31:0] saturating_increment(input logic [31:0] value);
-    return (value == '1) ? value : value + 1'b1;
-  endfunction
-
-  // Keep the counts of the last HISTORY closed frames, because a linking that falls behind
-  // under host back-pressure finds its frames overwritten in the store but must still report
-  // them. Frame numbers close without gaps, so an entry is current while the frame is fewer
-  // than HISTORY frames behind the latest close, and no frame tag is stored.
-  assign close_entry = i_desc[close_slot_r].frame[HISTORY_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      history_valid_r <= '0;
-    end else if (close_seen_r) begin
-      history_valid_r[close_entry] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (close_seen_r) begin
-      history_count_r[close_entry] <= i_desc[close_slot_r].count;
-      history_drops_r[close_entry] <= DETECT_W'(i_desc[close_slot_r].fifo_drops) +
-          DETECT_W'(i_desc[close_slot_r].cap_drops);
-    end
-  end
-
-  // Mark the last frame of each ended epoch. A close clears the mark of its entry, and a stop
-  // in the same cycle wins because it always follows the close of its own frame.
-  assign stop_entry = i_stop_frame[HISTORY_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_mark_r <= '0;
-    end else begin
-      if (close_seen_r) begin
-        last_mark_r[close_entry] <= 1'b0;
-      end
-      if (i_stop_valid && !i_stop_empty) begin
-        last_mark_r[stop_entry] <= 1'b1;
-      end
-    end
-  end
-
-  // Frames and slots of the next linking
+  // Frames and slots of the next linking, or of the first frame of a run
   assign frame_k1 = next_k_r + 1'b1;
   assign frame_k2 = next_k_r + FRAME_W'(2);
   assign slot_k = next_k_r[SLOT_W-1:0];
   assign slot_k1 = frame_k1[SLOT_W-1:0];
   assign slot_k2 = frame_k2[SLOT_W-1:0];
-
-  // Look frames k and k+1 up, zero once they are not closed or their entries were reused
-  assign entry_k = next_k_r[HISTORY_W-1:0];
-  assign entry_k1 = frame_k1[HISTORY_W-1:0];
-  assign known_k = history_valid_r[entry_k] && !distance[FRAME_W-1] &&
-      (distance < FRAME_W'(HISTORY));
-  assign known_k1 = history_valid_r[entry_k1] && !distance[FRAME_W-1] &&
-      (distance != '0) && (distance <= FRAME_W'(HISTORY));
-  assign count_hist_k = known_k ? history_count_r[entry_k] : '0;
-  assign count_hist_k1 = known_k1 ? history_count_r[entry_k1] : '0;
-  assign drops_hist_k1 = known_k1 ? history_drops_r[entry_k1] : '0;
-
-  // Frames after the last frame of an ended epoch are empty
-  assign last_k = last_mark_r[entry_k] && known_k;
-  assign last_k1 = last_mark_r[entry_k1] && known_k1;
-  assign empty_k1 = last_k;
-  assign empty_k2 = last_k || last_k1;
-
-  // Start once frame k+2 has closed or counts as closed, late if frame k+3 has closed too
-  assign close_pending = i_close_valid || close_seen_r;
   assign distance = latest_r - next_k_r;
-  assign frames_needed = last_k ? FRAME_W'(0) : (last_k1 ? FRAME_W'(1) : FRAME_W'(2));
-  assign may_start = started_r && !close_pending && !distance[FRAME_W-1] &&
+
+  // Frames after the last frame of a run are empty
+  assign empty_k1 = i_last_k;
+  assign empty_k2 = i_last_k || i_last_k1;
+  assign frames_needed = i_last_k ? FRAME_W'(0) : (i_last_k1 ? FRAME_W'(1) : FRAME_W'(2));
+
+  // Start once the frames are closed, and note whether they are still in the store
+  assign close_pending = i_close_valid || close_seen_r;
+  assign may_first = started_r && first_due_r && !close_pending && !distance[FRAME_W-1];
+  assign may_start = started_r && !first_due_r && !close_pending && !distance[FRAME_W-1] &&
       (distance >= frames_needed);
-  assign deadline_passed = distance >= FRAME_W'(3);
-  assign intact = (i_desc[slot_k].state == SLOT_CLOSED) && (i_desc[slot_k].frame == next_k_r) &&
+  assign deadline_passed = !distance[FRAME_W-1] && (distance >= FRAME_W'(3));
+  assign intact_k = (i_desc[slot_k].state == SLOT_CLOSED) && (i_desc[slot_k].frame == next_k_r);
+  assign intact =
       (empty_k1 || ((i_desc[slot_k1].state == SLOT_CLOSED) && (i_desc[slot_k1].frame == frame_k1))) &&
       (empty_k2 || ((i_desc[slot_k2].state == SLOT_CLOSED) && (i_desc[slot_k2].frame == frame_k2)));
 
-  // Take the LINK copy of frame k+2, or of the last frame of an ended epoch
-  assign slot_link = last_k ? slot_k : (last_k1 ? slot_k1 : slot_k2);
+  // Take the LINK copy of frame k+2, or of the last frame of a run
+  assign slot_link = i_last_k ? slot_k : (i_last_k1 ? slot_k1 : slot_k2);
   assign slot_geom = empty_k1 ? slot_k : slot_k1;
   assign r1_sq = radius_sq(i_desc[slot_link].link.r1);
   assign r2_sq = radius_sq(i_desc[slot_link].link.r2);
   assign rb_sq = radius_sq(i_desc[slot_link].link.rb);
 
-  // Watch for frame k+3 closing while this linking runs
-  assign running = (state_r == SEQ_CLEAR) || (state_r == SEQ_CLEAR_WAIT) ||
-      (state_r == SEQ_ROUND) || (state_r == SEQ_COAST) || (state_r == SEQ_WALK);
-  assign close_k3 = i_close_valid && (state_r != SEQ_IDLE) && (i_close_slot == ctx_r.slot_k - 1'b1);
-  assign deadline = running && close_k3;
+  // Stop the rounds once frame k+3 has closed
+  assign in_rounds = (state_r == SEQ_CLEAR) || (state_r == SEQ_CLEAR_WAIT) || (state_r == SEQ_ROUND);
+  assign deadline = in_rounds && !distance[FRAME_W-1] &&
+      ((latest_r - ctx_r.frame_k) >= FRAME_W'(3));
 
-  assign engines_quiet = !i_claim_busy && !i_sweep_busy && !i_walk_busy && !i_rob_busy &&
-      !i_commit_busy;
-
-  // Frame-k particles that left as TRK in the last batch or as NEW in this one
-  assign linked = (EVT_W + 1)'(trk_prev_r) + (EVT_W + 1)'(new_count_r);
-  assign unlinked = ((EVT_W + 1)'(count_k_r) > linked) ? (EVT_W + 1)'(count_k_r) - linked : '0;
-  assign detect_field = (|detect_drops_r[DETECT_W-1:EVT_W]) ? '1 : detect_drops_r[EVT_W-1:0];
+  // Watch the walked frame, whose slot a long host stall can reopen
+  assign reopened = (i_desc[walk_slot_r].state != SLOT_CLOSED) ||
+      (i_desc[walk_slot_r].frame != frame_r);
 
   always_comb begin
     state_nxt = state_r;
     phase_nxt = phase_r;
     round_nxt = round_r;
     started_nxt = started_r;
+    first_due_nxt = first_due_r;
+    first_nxt = first_r;
     next_k_nxt = next_k_r;
     latest_nxt = latest_r;
     late_nxt = late_r;
     skipped_nxt = skipped_r;
+    lost_nxt = lost_r;
     stop_nxt = stop_r;
-    store_stop_nxt = store_stop_r;
+    claims_nxt = claims_r;
+    walk_nxt = walk_r;
+    cut_nxt = cut_r;
     ctx_nxt = ctx_r;
+    frame_nxt = frame_r;
+    walk_slot_nxt = walk_slot_r;
     gap_limit_nxt = gap_limit_r;
-    count_k_nxt = count_k_r;
-    count_k1_nxt = count_k1_r;
+    count_nxt = count_r;
     detect_drops_nxt = detect_drops_r;
-    trk_count_nxt = trk_count_r + EVT_W'(i_trk);
-    new_count_nxt = new_count_r + EVT_W'(i_born);
-    end_count_nxt = end_count_r + EVT_W'(i_end_lost) + EVT_W'(i_end_late) + EVT_W'(i_end_stop);
-    trk_prev_nxt = trk_prev_r;
-    link_drops_nxt = link_drops_r;
+    unheld_nxt = unheld_r;
+    free_nxt = free_r;
     drain_nxt = drain_r;
     clear_nxt = 1'b0;
+    claim_begin_nxt = 1'b0;
     claim_start_nxt = 1'b0;
     sweep_start_nxt = 1'b0;
     sweep_mode_nxt = sweep_mode_r;
     walk_start_nxt = 1'b0;
     o_eob_push = 1'b0;
 
-    // Follow frame closes, the first one names the first linking
+    // Follow frame closes, the first one names the first frame
     if (close_seen_r) begin
       latest_nxt = i_desc[close_slot_r].frame;
       if (!started_r) begin
@@ -333,13 +276,46 @@ module apv_tracks_seq
       end
     end
 
-    if (close_k3) begin
-      store_stop_nxt = 1'b1;
-    end
-
     case (state_r)
       SEQ_IDLE: begin
-        if (may_start) begin
+        late_nxt = 1'b0;
+        skipped_nxt = 1'b0;
+        lost_nxt = 1'b0;
+        stop_nxt = 1'b0;
+        claims_nxt = 1'b0;
+        walk_nxt = 1'b0;
+        cut_nxt = 1'b0;
+
+        // Report the first frame of a run on its own
+        if (may_first) begin
+          first_nxt = 1'b1;
+          frame_nxt = next_k_r;
+          walk_slot_nxt = slot_k;
+          ctx_nxt = '0;
+          ctx_nxt.frame_k = next_k_r - 1'b1;
+          ctx_nxt.slot_k = slot_k - 1'b1;
+          ctx_nxt.slot_k1 = slot_k;
+          ctx_nxt.slot_k2 = slot_k1;
+          ctx_nxt.width = i_desc[slot_k].width;
+          ctx_nxt.height = i_desc[slot_k].height;
+          count_nxt = intact_k ? i_desc[slot_k].count : (i_known_k ? i_count_k : '0);
+          detect_drops_nxt = intact_k ? DETECT_W'(i_desc[slot_k].fifo_drops) +
+              DETECT_W'(i_desc[slot_k].cap_drops) : (i_known_k ? i_drops_k : '0);
+          if (intact_k) begin
+            walk_nxt = 1'b1;
+            phase_nxt = PHASE_WALK;
+            walk_start_nxt = 1'b1;
+            state_nxt = SEQ_FIRST;
+          end else begin
+            late_nxt = 1'b1;
+            skipped_nxt = 1'b1;
+            lost_nxt = !i_known_k;
+            state_nxt = SEQ_ACCOUNT;
+          end
+        end else if (may_start) begin
+          first_nxt = 1'b0;
+          frame_nxt = frame_k1;
+          walk_slot_nxt = slot_k1;
           ctx_nxt.frame_k = next_k_r;
           ctx_nxt.slot_k = slot_k;
           ctx_nxt.slot_k1 = slot_k1;
@@ -348,37 +324,60 @@ module apv_tracks_seq
           ctx_nxt.height = i_desc[slot_geom].height;
           ctx_nxt.r1_sq = (|r1_sq[31:DIST_W]) ? '1 : r1_sq[DIST_W-1:0];
           ctx_nxt.r2_sq = (|r2_sq[31:DIST_W]) ? '1 : r2_sq[DIST_W-1:0];
-          ctx_nxt.rb_sq = (|rb_sq[31:BIRTH_DIST_W]) ? '1 : rb_sq[BIRTH_DIST_W-1:0];
+          ctx_nxt.rb_sq = (|rb_sq[31:DIST_W]) ? '1 : rb_sq[DIST_W-1:0];
           ctx_nxt.max_cand = i_desc[slot_link].link.max_cand;
           ctx_nxt.empty_k1 = empty_k1;
           ctx_nxt.empty_k2 = empty_k2;
           gap_limit_nxt = i_desc[slot_link].link.gap;
-          count_k_nxt = count_hist_k;
-          count_k1_nxt = empty_k1 ? '0 : count_hist_k1;
-          detect_drops_nxt = empty_k1 ? '0 : drops_hist_k1;
-          stop_nxt = last_k;
-          trk_count_nxt = '0;
-          new_count_nxt = '0;
-          end_count_nxt = '0;
-          store_stop_nxt = 1'b0;
-          if (deadline_passed || !intact) begin
-            late_nxt = 1'b1;
-            skipped_nxt = !intact;
-            phase_nxt = PHASE_SWEEP;
-            sweep_start_nxt = 1'b1;
-            sweep_mode_nxt = SWEEP_LATE;
-            state_nxt = SEQ_LATE;
-          end else if (empty_k1) begin
-            // No track can claim in an empty frame, so go straight to the coast pass
-            phase_nxt = PHASE_SWEEP;
-            sweep_start_nxt = 1'b1;
-            sweep_mode_nxt = SWEEP_COAST;
-            state_nxt = SEQ_COAST;
+          stop_nxt = i_last_k;
+          if (empty_k1) begin
+            count_nxt = '0;
+            detect_drops_nxt = '0;
+          end else if (intact) begin
+            count_nxt = i_desc[slot_k1].count;
+            detect_drops_nxt = DETECT_W'(i_desc[slot_k1].fifo_drops) +
+                DETECT_W'(i_desc[slot_k1].cap_drops);
           end else begin
+            count_nxt = i_known_k1 ? i_count_k1 : '0;
+            detect_drops_nxt = i_known_k1 ? i_drops_k1 : '0;
+          end
+          claim_begin_nxt = 1'b1;
+          phase_nxt = PHASE_SWEEP;
+          sweep_start_nxt = 1'b1;
+          sweep_mode_nxt = SWEEP_COAST;
+          unheld_nxt = '0;
+          free_nxt = COUNT_W'(MAX_TRACKS) - i_live_tracks;
+          state_nxt = SEQ_COAST;
+          if (!intact) begin
+            // Frame k+1 or k+2 was overwritten, so nothing is read and every track ends late
+            late_nxt = 1'b1;
+            skipped_nxt = 1'b1;
+            lost_nxt = !i_known_k1;
+            sweep_mode_nxt = SWEEP_SKIP;
+          end else if (empty_k1) begin
+            // No track can hold a particle of an empty frame
+          end else if (deadline_passed) begin
+            // Frame k+3 closed first, so no search runs and every particle starts a track
+            late_nxt   = 1'b1;
+            walk_nxt   = 1'b1;
+            unheld_nxt = i_desc[slot_k1].count;
+          end else begin
+            claims_nxt = 1'b1;
+            walk_nxt = 1'b1;
             phase_nxt = PHASE_CLAIM;
+            sweep_start_nxt = 1'b0;
             clear_nxt = 1'b1;
             state_nxt = SEQ_CLEAR;
           end
+        end
+      end
+
+      SEQ_FIRST: begin
+        if (reopened) begin
+          late_nxt = 1'b1;
+        end
+        if (!i_walk_busy && !i_update_busy && !walk_start_r) begin
+          state_nxt = SEQ_ACCOUNT;
         end
       end
 
@@ -395,70 +394,105 @@ module apv_tracks_seq
       end
 
       SEQ_ROUND: begin
-        if (!i_claim_busy) begin
+        if (!i_claim_busy && !claim_start_r) begin
           if (round_r != 2'd3) begin
             round_nxt = round_r + 1'b1;
             claim_start_nxt = 1'b1;
           end else begin
-            phase_nxt = PHASE_SWEEP;
-            sweep_start_nxt = 1'b1;
-            sweep_mode_nxt = SWEEP_COAST;
-            state_nxt = SEQ_COAST;
+            state_nxt = SEQ_SETTLE;
           end
         end
       end
 
-      SEQ_COAST: begin
-        if (!i_sweep_busy && stop_r) begin
-          sweep_start_nxt = 1'b1;
-          sweep_mode_nxt = SWEEP_STOP;
-          state_nxt = SEQ_STOP;
-        end else if (!i_sweep_busy) begin
-          phase_nxt = PHASE_WALK;
-          walk_start_nxt = 1'b1;
-          state_nxt = SEQ_WALK;
+      // Searches already handed over finish, and their claims stand
+      SEQ_DRAIN: begin
+        if (reopened) begin
+          drain_nxt = DRAIN_W'(DRAIN_CYCLES);
+          state_nxt = SEQ_ABANDON;
+        end else if (!i_claim_busy && !claim_start_r && i_search_idle && i_clear_done) begin
+          state_nxt = SEQ_SETTLE;
         end
       end
 
-      SEQ_WALK: begin
-        if (!i_walk_busy && !i_rob_busy && !i_commit_busy) begin
-          state_nxt = SEQ_ACCOUNT;
-        end
-      end
-
-      // Let search, assign and the engines settle before the late pass. Assign may still apply
-      // claims it took before the abort, so a few more cycles pass before the next clear.
-      SEQ_ABORT: begin
-        if (!engines_quiet || !i_search_idle || !i_clear_done) begin
+      // Frame k+1 is gone before the rounds settled, so the linking is given up like a skip
+      SEQ_ABANDON: begin
+        if (i_claim_busy || !i_search_idle || !i_clear_done) begin
           drain_nxt = DRAIN_W'(DRAIN_CYCLES);
         end else if (drain_r != '0) begin
           drain_nxt = drain_r - 1'b1;
         end else begin
+          walk_nxt = 1'b0;
           phase_nxt = PHASE_SWEEP;
           sweep_start_nxt = 1'b1;
-          sweep_mode_nxt = SWEEP_LATE;
-          state_nxt = SEQ_LATE;
+          sweep_mode_nxt = SWEEP_SKIP;
+          state_nxt = SEQ_COAST;
         end
       end
 
-      SEQ_LATE: begin
-        if (!i_sweep_busy && stop_r) begin
-          sweep_start_nxt = 1'b1;
-          sweep_mode_nxt = SWEEP_STOP;
-          state_nxt = SEQ_STOP;
-        end else if (!i_sweep_busy) begin
+      // The held count is exact once every claim has been applied
+      SEQ_SETTLE: begin
+        unheld_nxt = (count_r > i_held_count) ? count_r - i_held_count : '0;
+        free_nxt = COUNT_W'(MAX_TRACKS) - i_live_tracks;
+        phase_nxt = PHASE_SWEEP;
+        sweep_start_nxt = 1'b1;
+        sweep_mode_nxt = SWEEP_COAST;
+        state_nxt = SEQ_COAST;
+      end
+
+      SEQ_COAST: begin
+        if (!i_sweep_busy && !sweep_start_r) begin
+          if (walk_r && reopened) begin
+            // Frame k+1 is gone before its walk, so every track left ends late
+            late_nxt = 1'b1;
+            walk_nxt = 1'b0;
+            sweep_start_nxt = 1'b1;
+            sweep_mode_nxt = SWEEP_SKIP;
+            state_nxt = SEQ_CUT;
+          end else if (walk_r) begin
+            phase_nxt = PHASE_WALK;
+            walk_start_nxt = 1'b1;
+            state_nxt = SEQ_WALK;
+          end else if (stop_r) begin
+            sweep_start_nxt = 1'b1;
+            sweep_mode_nxt = SWEEP_STOP;
+            state_nxt = SEQ_STOP;
+          end else begin
+            state_nxt = SEQ_ACCOUNT;
+          end
+        end
+      end
+
+      SEQ_WALK: begin
+        if (reopened) begin
+          late_nxt = 1'b1;
+          cut_nxt  = 1'b1;
+        end
+        if (!i_walk_busy && !i_update_busy && !walk_start_r) begin
+          if (cut_nxt && claims_r) begin
+            phase_nxt = PHASE_SWEEP;
+            sweep_start_nxt = 1'b1;
+            sweep_mode_nxt = SWEEP_CUT;
+            state_nxt = SEQ_CUT;
+          end else begin
+            state_nxt = SEQ_ACCOUNT;
+          end
+        end
+      end
+
+      // End the tracks that a cut walk left holding a particle it never reported
+      SEQ_CUT: begin
+        if (!i_sweep_busy && !sweep_start_r) begin
           state_nxt = SEQ_ACCOUNT;
         end
       end
 
       SEQ_STOP: begin
-        if (!i_sweep_busy) begin
+        if (!i_sweep_busy && !sweep_start_r) begin
           state_nxt = SEQ_ACCOUNT;
         end
       end
 
       SEQ_ACCOUNT: begin
-        link_drops_nxt = (|unlinked[EVT_W:EVT_W]) ? '1 : unlinked[EVT_W-1:0];
         state_nxt = SEQ_EOB;
       end
 
@@ -469,15 +503,17 @@ module apv_tracks_seq
         end
       end
 
-      // Wait for the last linked bits before the next linking reads them
+      // A run's first frame is linked next, otherwise the following frame
       SEQ_FINISH: begin
-        if (i_walk_idle && i_search_idle && engines_quiet) begin
-          trk_prev_nxt = trk_count_r;
-          next_k_nxt = next_k_r + 1'b1;
-          late_nxt = 1'b0;
-          skipped_nxt = 1'b0;
-          stop_nxt = 1'b0;
-          store_stop_nxt = 1'b0;
+        if (i_search_idle && !i_claim_busy && !i_sweep_busy && !i_walk_busy && !i_update_busy) begin
+          if (first_r) begin
+            first_due_nxt = 1'b0;
+          end else begin
+            next_k_nxt = next_k_r + 1'b1;
+            if (stop_r) begin
+              first_due_nxt = 1'b1;
+            end
+          end
           phase_nxt = PHASE_NONE;
           state_nxt = SEQ_IDLE;
         end
@@ -488,61 +524,11 @@ module apv_tracks_seq
       end
     endcase
 
+    // Stop issuing searches at the deadline
     if (deadline) begin
       late_nxt = 1'b1;
-      drain_nxt = DRAIN_W'(DRAIN_CYCLES);
       claim_start_nxt = 1'b0;
-      sweep_start_nxt = 1'b0;
-      walk_start_nxt = 1'b0;
-      phase_nxt = phase_r;
-      state_nxt = SEQ_ABORT;
-    end
-  end
-
-  // Time the phases of the running linking
-  always_comb begin
-    perf_nxt = perf_r;
-    if (state_r == SEQ_IDLE) begin
-      if (may_start) begin
-        perf_nxt = '0;
-        perf_nxt.cycles = 32'd1;
-        perf_nxt.tracks = i_live_tracks;
-      end
-    end else if (state_r != SEQ_FINISH) begin
-      perf_nxt.cycles = saturating_increment(perf_r.cycles);
-      case (state_r)
-        SEQ_CLEAR, SEQ_CLEAR_WAIT, SEQ_ROUND: perf_nxt.search = saturating_increment(perf_r.search);
-        SEQ_COAST: perf_nxt.coast = saturating_increment(perf_r.coast);
-        SEQ_WALK: perf_nxt.update = saturating_increment(perf_r.update);
-        default: ;
-      endcase
-    end
-  end
-
-  // Count the drops out one pulse per cycle
-  always_comb begin
-    unlinked_pending_nxt = unlinked_pending_r;
-    late_pending_nxt = late_pending_r;
-    stat_nxt = '0;
-    stat_nxt.born = i_born;
-    stat_nxt.ended = i_end_lost || i_end_late || i_end_stop;
-    stat_nxt.late = i_end_late;
-    stat_nxt.drop_table = i_drop_table;
-    stat_nxt.batch_done = o_eob_push;
-    if (unlinked_pending_r != '0) begin
-      stat_nxt.drop_unlinked = 1'b1;
-      unlinked_pending_nxt   = unlinked_pending_r - 1'b1;
-    end
-    if (late_pending_r != '0) begin
-      stat_nxt.drop_late = 1'b1;
-      late_pending_nxt   = late_pending_r - 1'b1;
-    end
-    if (state_r == SEQ_ACCOUNT) begin
-      if (late_r) begin
-        late_pending_nxt = late_pending_nxt + PENDING_W'(unlinked);
-      end else begin
-        unlinked_pending_nxt = unlinked_pending_nxt + PENDING_W'(unlinked);
-      end
+      state_nxt = SEQ_DRAIN;
     end
   end
 
@@ -552,141 +538,130 @@ module apv_tracks_seq
       phase_r <= PHASE_NONE;
       round_r <= 2'd1;
       started_r <= 1'b0;
+      first_due_r <= 1'b1;
+      first_r <= 1'b0;
       next_k_r <= '0;
       latest_r <= '0;
       close_seen_r <= 1'b0;
       close_slot_r <= '0;
       late_r <= 1'b0;
       skipped_r <= 1'b0;
+      lost_r <= 1'b0;
       stop_r <= 1'b0;
-      store_stop_r <= 1'b0;
+      claims_r <= 1'b0;
+      walk_r <= 1'b0;
+      cut_r <= 1'b0;
       ctx_r <= '0;
+      frame_r <= '0;
+      walk_slot_r <= '0;
       gap_limit_r <= '0;
-      count_k_r <= '0;
-      count_k1_r <= '0;
+      count_r <= '0;
       detect_drops_r <= '0;
-      trk_count_r <= '0;
-      new_count_r <= '0;
-      end_count_r <= '0;
-      trk_prev_r <= '0;
-      link_drops_r <= '0;
+      unheld_r <= '0;
+      free_r <= '0;
       drain_r <= '0;
       clear_r <= 1'b0;
+      claim_begin_r <= 1'b0;
       claim_start_r <= 1'b0;
       sweep_start_r <= 1'b0;
       sweep_mode_r <= SWEEP_COAST;
       walk_start_r <= 1'b0;
-      unlinked_pending_r <= '0;
-      late_pending_r <= '0;
-      stat_r <= '0;
-      perf_r <= '0;
     end else begin
       state_r <= state_nxt;
       phase_r <= phase_nxt;
       round_r <= round_nxt;
       started_r <= started_nxt;
+      first_due_r <= first_due_nxt;
+      first_r <= first_nxt;
       next_k_r <= next_k_nxt;
       latest_r <= latest_nxt;
       close_seen_r <= i_close_valid;
       close_slot_r <= i_close_slot;
       late_r <= late_nxt;
       skipped_r <= skipped_nxt;
+      lost_r <= lost_nxt;
       stop_r <= stop_nxt;
-      store_stop_r <= store_stop_nxt;
+      claims_r <= claims_nxt;
+      walk_r <= walk_nxt;
+      cut_r <= cut_nxt;
       ctx_r <= ctx_nxt;
+      frame_r <= frame_nxt;
+      walk_slot_r <= walk_slot_nxt;
       gap_limit_r <= gap_limit_nxt;
-      count_k_r <= count_k_nxt;
-      count_k1_r <= count_k1_nxt;
+      count_r <= count_nxt;
       detect_drops_r <= detect_drops_nxt;
-      trk_count_r <= trk_count_nxt;
-      new_count_r <= new_count_nxt;
-      end_count_r <= end_count_nxt;
-      trk_prev_r <= trk_prev_nxt;
-      link_drops_r <= link_drops_nxt;
+      unheld_r <= unheld_nxt;
+      free_r <= free_nxt;
       drain_r <= drain_nxt;
       clear_r <= clear_nxt;
+      claim_begin_r <= claim_begin_nxt;
       claim_start_r <= claim_start_nxt;
       sweep_start_r <= sweep_start_nxt;
       sweep_mode_r <= sweep_mode_nxt;
       walk_start_r <= walk_start_nxt;
-      unlinked_pending_r <= unlinked_pending_nxt;
-      late_pending_r <= late_pending_nxt;
-      stat_r <= stat_nxt;
-      perf_r <= perf_nxt;
+
     end
   end
 
   // Outputs
   assign o_ctx = ctx_r;
-  assign o_search_abort = deadline || (state_r == SEQ_ABORT);
+  assign o_search_abort = state_r == SEQ_ABANDON;
   assign o_clear_valid = clear_r;
-  assign o_clear_count = count_k1_r;
+  assign o_clear_count = count_r;
   assign o_phase = phase_r;
-  assign o_abort = close_k3 || late_r || store_stop_r;
-  assign o_mark = ctx_r.frame_k[0];
+  assign o_frame = frame_r;
+  assign o_mark = frame_r[0];
+  assign o_walk_slot = walk_slot_r;
+  assign o_width = ctx_r.width;
+  assign o_height = ctx_r.height;
   assign o_gap_limit = gap_limit_r;
-  assign o_frame_k1 = ctx_r.frame_k + 1'b1;
+  assign o_claim_begin = claim_begin_r;
   assign o_claim_start = claim_start_r;
   assign o_claim_round = round_r;
+  assign o_claim_halt = state_r == SEQ_DRAIN;
+  assign o_claim_abort = state_r == SEQ_ABANDON;
   assign o_sweep_start = sweep_start_r;
   assign o_sweep_mode = sweep_mode_r;
+  assign o_sweep_claims = claims_r;
+  assign o_sweep_late = late_r;
+  assign o_unheld = unheld_r;
+  assign o_free = free_r;
   assign o_walk_start = walk_start_r;
-  assign o_stat = stat_r;
-  assign o_perf_valid = o_eob_push;
-  assign o_perf = perf_r;
-  assign o_eob = batch_record(
-      {
-        1'b0, stop_r, skipped_r, late_r
-      },
-      o_frame_k1,
-      detect_field,
-      link_drops_r,
-      trk_count_r,
-      new_count_r,
-      end_count_r,
-      EVT_W'(count_k1_r)
-  );
+  assign o_walk_stop = reopened && ((state_r == SEQ_FIRST) || (state_r == SEQ_WALK));
+  assign o_update_claims = claims_r;
+  assign o_close_seen = close_seen_r;
+  assign o_close_slot = close_slot_r;
+  assign o_frame_k = next_k_r;
+  assign o_latest = latest_r;
+  assign o_idle = state_r == SEQ_IDLE;
+  assign o_link_start = may_first || may_start;
+  assign o_link_timed = (state_r != SEQ_IDLE) && (state_r != SEQ_FINISH);
+  assign o_time_search = in_rounds;
+  assign o_time_coast = state_r == SEQ_COAST;
+  assign o_time_update = (state_r == SEQ_FIRST) || (state_r == SEQ_WALK);
+  assign o_account = state_r == SEQ_ACCOUNT;
+  assign o_late = late_r;
+  assign o_skipped = skipped_r;
+  assign o_lost = lost_r;
+  assign o_stop = stop_r;
+  assign o_count = count_r;
+  assign o_detect_drops = detect_drops_r;
 
 `ifndef SYNTHESIS
-  a_linked_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_ACCOUNT && !late_r |-> linked <= (EVT_W + 1)'(count_k_r))
-  else $error("apv_tracks_seq more frame-k particles linked than stored");
-
-  // Keep the frame of every entry, to check the look-up
-  logic [FRAME_W-1:0] history_frame_r[HISTORY];
-
-  always_ff @(posedge i_clk) begin
-    if (close_seen_r) begin
-      history_frame_r[close_entry] <= i_desc[close_slot_r].frame;
-    end
-  end
-
-  a_history_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (known_k -> history_frame_r[entry_k] == next_k_r) &&
-      (known_k1 -> history_frame_r[entry_k1] == frame_k1))
-  else $error("apv_tracks_seq count history holds the wrong frame");
-
-  a_history_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_IDLE && may_start |-> known_k && (known_k1 || empty_k1))
-  else $error("apv_tracks_seq linking fell %0d frames behind, its counts were lost", distance);
-
-  a_trk_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_EOB |-> trk_count_r <= EVT_W'(count_k1_r))
-  else $error("apv_tracks_seq more TRK records than frame-(k+1) particles");
-
   a_one_phase_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {claim_start_r, sweep_start_r, walk_start_r}
   ))
   else $error("apv_tracks_seq two engines started together");
 
-  a_abort_settles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_LATE |-> late_r)
-  else $error("apv_tracks_seq late pass without a deadline");
+  a_stop_has_no_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r && (state_r != SEQ_IDLE) |-> !walk_r)
+  else $error("apv_tracks_seq stop linking with an update pass");
+
+  a_skip_reads_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skipped_r && (state_r != SEQ_IDLE) |-> !walk_r && !claims_r)
+  else $error("apv_tracks_seq skipped linking reads the store");
 `endif
 
 endmodule

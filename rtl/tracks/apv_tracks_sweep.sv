@@ -1,4 +1,4 @@
-// Coast, end and late pass
+// Coast, end, skip and stop pass
 
 module apv_tracks_sweep
   import apv_pkg::*;
@@ -8,15 +8,20 @@ module apv_tracks_sweep
     input  logic                      i_rst_n,
     input  logic                      i_start,
     input  sweep_mode_e               i_mode,
-    input  logic                      i_abort,
     output logic                      o_busy,
+    output logic                      o_counting,
     input  logic        [COUNT_W-1:0] i_hwm,
-    input  logic                      i_mark,
-    input  logic                      i_none_held,
+    input  logic                      i_claims,
+    input  logic                      i_late,
+    input  logic        [COUNT_W-1:0] i_limit_established,
+    input  logic        [COUNT_W-1:0] i_limit_one_point,
+    input  logic        [COUNT_W-1:0] i_unheld,
+    input  logic        [COUNT_W-1:0] i_free,
     input  logic        [  GAP_W-1:0] i_gap_limit,
     input  logic        [  DIM_W-1:0] i_width,
     input  logic        [  DIM_W-1:0] i_height,
     input  logic        [FRAME_W-1:0] i_frame,
+    input  logic                      i_mark,
 
     // Track table
     output logic       o_tab_valid,
@@ -28,9 +33,7 @@ module apv_tracks_sweep
     input  logic        i_lookup_ready,
     output lookup_req_t o_lookup,
     input  logic        i_lookup_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // Only the holds flag decides a coast
     input  lookup_rsp_t i_lookup_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Records
     input  logic i_out_room,
@@ -39,8 +42,15 @@ module apv_tracks_sweep
 
     output logic o_end_lost,
     output logic o_end_late,
-    output logic o_end_stop
+    output logic o_end_stop,
+    output logic o_end_one_point
 );
+
+  typedef enum logic [1:0] {
+    STEP_IDLE  = 2'd0,
+    STEP_COUNT = 2'd1,
+    STEP_PASS  = 2'd2
+  } step_e;
 
   typedef enum logic [1:0] {
     ACT_NONE  = 2'd0,
@@ -48,180 +58,273 @@ module apv_tracks_sweep
     ACT_END   = 2'd2
   } action_e;
 
-  logic                      active_r;
-  logic                      active_nxt;
+  step_e                     step_r;
+  step_e                     step_nxt;
   sweep_mode_e               mode_r;
-  logic        [COUNT_W-1:0] index_r;
-  logic        [COUNT_W-1:0] index_nxt;
-  logic                      stage1_valid_r;
-  logic        [  TRK_W-1:0] stage1_track_r;
-  logic                      stage2_valid_r;
-  logic        [  TRK_W-1:0] stage2_track_r;
-  track_t                    stage2_entry_r;
-  action_e                   stage3_action_r;
-  logic        [  TRK_W-1:0] stage3_track_r;
-  track_t                    stage3_entry_r;
+  logic                      claims_r;
+  logic                      late_r;
+  logic        [COUNT_W-1:0] unheld_r;
+  logic        [COUNT_W-1:0] free_r;
+  logic        [COUNT_W-1:0] ends_r;
+  logic        [COUNT_W-1:0] ends_nxt;
+  logic        [COUNT_W-1:0] forced_r;
+  logic        [COUNT_W-1:0] forced_nxt;
+  action_e                   action_r;
+  end_reason_e               reason_r;
+  logic        [  TRK_W-1:0] track_r;
+  track_t                    entry_r;
 
-  logic                      coasting;
-  end_reason_e               reason;
-  logic                      stopping;
-  logic                      pass_left;
-  logic                      port_taken;
-  logic                      issue;
+  logic                      scan_start;
+  logic                      need_state;
+  logic                      scan_read;
+  logic        [  TRK_W-1:0] scan_slot;
+  logic                      scan_busy;
+  logic                      scan_valid;
+  logic                      scan_pop;
+  scan_item_t                scan_item;
+  logic                      issued;
+  logic                      holds;
+  logic                      no_outcome;
+  logic                      ends_by_rule;
   action_e                   action;
+  end_reason_e               reason;
+  logic                      force_end;
   track_t                    coasted;
   logic        [  POS_W-1:0] x_limit;
   logic        [  POS_W-1:0] y_limit;
-  /* verilator lint_off UNUSEDSIGNAL */  // Clamped y is below 32768, bit 15 is always zero
-  logic        [  POS_W-1:0] coast_y;
+  /* verilator lint_off UNUSEDSIGNAL */  // A clamped y is below 32,768, so its top bit is zero
+  logic        [  POS_W-1:0] coasted_y;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      drained;
-  logic                      finished;
+  logic        [  COUNT_W:0] shortfall;
 
-  // Abort stops only the coast pass, the late and stop passes always run to the end
-  assign coasting = mode_r == SWEEP_COAST;
-  assign stopping = coasting && i_abort;
-  assign pass_left = index_r < i_hwm;
-  assign port_taken = stage3_action_r != ACT_NONE;
-  assign issue = active_r && !stopping && pass_left && i_out_room && !port_taken &&
-      (!coasting || i_lookup_ready);
+  // Settings take effect with the start, so the first scan reads them from the inputs
+  assign need_state = i_start ? (i_claims && ((i_mode == SWEEP_COAST) || (i_mode == SWEEP_CUT))) :
+      (claims_r && ((mode_r == SWEEP_COAST) || (mode_r == SWEEP_CUT)));
 
-  // Read the track, and in the coast pass its round state
-  always_comb begin
-    o_lookup_valid = active_r && !stopping && pass_left && i_out_room && !port_taken && coasting;
-    o_lookup.kind  = LOOKUP_STATE;
-    o_lookup.index = PART_W'(index_r);
-  end
+  // The write of the track popped last cycle takes the port, so the scan waits for it
+  apv_tracks_scan u_scan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (scan_start),
+      .i_need_state      (need_state),
+      .i_match_kind      (1'b0),
+      .i_one_point       (1'b0),
+      .i_stop            (1'b0),
+      .i_limit           (i_hwm),
+      .o_busy            (scan_busy),
+      .i_port_free       (action_r == ACT_NONE),
+      .o_tab_valid       (scan_read),
+      .o_tab_slot        (scan_slot),
+      .i_tab_rdata       (i_tab_rdata),
+      .o_lookup_valid    (o_lookup_valid),
+      .i_lookup_ready    (i_lookup_ready),
+      .o_lookup          (o_lookup),
+      .i_lookup_rsp_valid(i_lookup_rsp_valid),
+      .i_lookup_rsp      (i_lookup_rsp),
+      .o_valid           (scan_valid),
+      .i_pop             (scan_pop),
+      .o_item            (scan_item)
+  );
 
-  // Decide coast, end or nothing
+  // Round state is only current for tracks whose round-1 search was handed over
+  assign issued = scan_item.entry.one_point ?
+      (COUNT_W'(scan_item.slot) < i_limit_one_point) :
+      (COUNT_W'(scan_item.slot) < i_limit_established);
+  assign holds = claims_r && issued && scan_item.state.holds;
+  assign no_outcome = late_r &&
+      (!claims_r || !issued || scan_item.state.pend2 || scan_item.state.pend3);
+  assign ends_by_rule = scan_item.entry.one_point || (scan_item.entry.gap >= i_gap_limit);
+
+  // Decide nothing, coast or end
   always_comb begin
     action = ACT_NONE;
-    if (stage2_valid_r && stage2_entry_r.valid) begin
-      if (coasting) begin
-        if (i_none_held || !i_lookup_rsp.state.holds) begin
-          action = (stage2_entry_r.gap < i_gap_limit) ? ACT_COAST : ACT_END;
+    reason = END_LOST;
+    force_end = 1'b0;
+    if (scan_item.entry.valid) begin
+      case (mode_r)
+        SWEEP_STOP: begin
+          action = ACT_END;
+          reason = END_STOP;
         end
-      end else if ((mode_r == SWEEP_STOP) || (stage2_entry_r.mark != i_mark)) begin
-        action = ACT_END;
-      end
+        SWEEP_SKIP: begin
+          action = ACT_END;
+          reason = END_LATE;
+        end
+
+        // End the holders whose particle the cut walk never reached
+        SWEEP_CUT: begin
+          if (holds && (scan_item.entry.mark != i_mark)) begin
+            action = ACT_END;
+            reason = END_LATE;
+          end
+        end
+        default: begin
+          if (!holds) begin
+            if (no_outcome) begin
+              action = ACT_END;
+              reason = END_LATE;
+            end else if (ends_by_rule) begin
+              action = ACT_END;
+            end else if (forced_r != '0) begin
+              action = ACT_END;
+              force_end = 1'b1;
+            end else begin
+              action = ACT_COAST;
+            end
+          end
+        end
+      endcase
     end
   end
 
-  // Move a coasting track by its velocity
+  // Move a coasting track by its velocity, clamped into frame k+1
   assign x_limit = POS_W'({i_width - 1'b1, 5'd0});
   assign y_limit = POS_W'({i_height - 1'b1, 5'd0});
-  assign coast_y = coast_position({1'b0, stage2_entry_r.py}, stage2_entry_r.vy, y_limit);
 
   always_comb begin
-    coasted = stage2_entry_r;
-    coasted.px = coast_position(stage2_entry_r.px, stage2_entry_r.vx, x_limit);
-    coasted.py = coast_y[PY_W-1:0];
+    coasted = scan_item.entry;
+    coasted.px = coast_position(scan_item.entry.px, scan_item.entry.vx, x_limit);
+    coasted_y = coast_position({1'b0, scan_item.entry.py}, scan_item.entry.vy, y_limit);
+    coasted.py = coasted_y[PY_W-1:0];
     coasted.mark = i_mark;
-    coasted.age = (stage2_entry_r.age == AGE_MAX) ? AGE_MAX : stage2_entry_r.age + 1'b1;
-    coasted.gap = stage2_entry_r.gap + 1'b1;
+    coasted.age = (scan_item.entry.age == AGE_MAX) ? AGE_MAX : scan_item.entry.age + 1'b1;
+    coasted.gap = scan_item.entry.gap + 1'b1;
   end
 
-  // Name the END reason of the pass
+  // Pop a track when its record and write have room
   always_comb begin
-    case (mode_r)
-      SWEEP_COAST: reason = END_LOST;
-      SWEEP_LATE:  reason = END_LATE;
-      default:     reason = END_STOP;
-    endcase
-  end
-
-  // Write back, free the slot and send END
-  always_comb begin
-    o_tab_valid = issue || port_taken;
-    o_tab_req = '0;
-    o_tab_req.op = TABLE_READ;
-    o_tab_req.slot = TRK_W'(index_r);
-    if (port_taken) begin
-      o_tab_req.op = (stage3_action_r == ACT_COAST) ? TABLE_WRITE : TABLE_FREE;
-      o_tab_req.slot = stage3_track_r;
-      o_tab_req.entry = stage3_entry_r;
+    scan_pop = 1'b0;
+    if (scan_valid) begin
+      if (step_r == STEP_COUNT) begin
+        scan_pop = 1'b1;
+      end else if (step_r == STEP_PASS) begin
+        scan_pop = i_out_room && (action_r == ACT_NONE);
+      end
     end
-    o_rec_push = stage3_action_r == ACT_END;
-    o_rec = track_record(
-      REC_END,
-      reason,
-      i_frame,
-      stage3_entry_r.gen,
-      stage3_track_r,
-      stage3_entry_r.px,
-      {
-        1'b0, stage3_entry_r.py
-      },
-      '0,
-      stage3_entry_r.age
-    );
-    o_end_lost = o_rec_push && (reason == END_LOST);
-    o_end_late = o_rec_push && (reason == END_LATE);
-    o_end_stop = o_rec_push && (reason == END_STOP);
   end
 
-  assign drained  = !stage1_valid_r && !stage2_valid_r && !port_taken;
-  assign finished = active_r && drained && (!pass_left || stopping);
-  assign o_busy   = active_r || i_start;
+  // Slots that the unheld particles still lack once the ending tracks are free
+  assign shortfall = {1'b0, unheld_r} - {1'b0, free_r} - {1'b0, ends_r};
 
   always_comb begin
-    active_nxt = active_r;
-    index_nxt  = index_r;
+    step_nxt   = step_r;
+    scan_start = 1'b0;
+    ends_nxt   = ends_r;
+    forced_nxt = forced_r;
+    case (step_r)
+      STEP_COUNT: begin
+        if (scan_pop && scan_item.entry.valid && !holds && (no_outcome || ends_by_rule)) begin
+          ends_nxt = ends_r + 1'b1;
+        end
+        if (!scan_busy) begin
+          forced_nxt = shortfall[COUNT_W] ? '0 : shortfall[COUNT_W-1:0];
+          scan_start = 1'b1;
+          step_nxt   = STEP_PASS;
+        end
+      end
+      STEP_PASS: begin
+        if (scan_pop && force_end) begin
+          forced_nxt = forced_r - 1'b1;
+        end
+        if (!scan_busy && (action_r == ACT_NONE)) begin
+          step_nxt = STEP_IDLE;
+        end
+      end
+      default: begin
+      end
+    endcase
     if (i_start) begin
-      active_nxt = 1'b1;
-      index_nxt  = '0;
-    end else begin
-      if (issue) begin
-        index_nxt = index_r + 1'b1;
-      end
-      if (finished) begin
-        active_nxt = 1'b0;
-      end
+      ends_nxt   = '0;
+      forced_nxt = '0;
+      scan_start = 1'b1;
+      step_nxt   = ((i_mode == SWEEP_COAST) && (i_unheld > i_free)) ? STEP_COUNT : STEP_PASS;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= 1'b0;
-      mode_r <= SWEEP_COAST;
-      index_r <= '0;
-      stage1_valid_r <= 1'b0;
-      stage2_valid_r <= 1'b0;
-      stage3_action_r <= ACT_NONE;
+      step_r   <= STEP_IDLE;
+      mode_r   <= SWEEP_COAST;
+      claims_r <= 1'b0;
+      late_r   <= 1'b0;
+      unheld_r <= '0;
+      free_r   <= '0;
+      ends_r   <= '0;
+      forced_r <= '0;
+      action_r <= ACT_NONE;
     end else begin
-      active_r <= active_nxt;
-      index_r  <= index_nxt;
+      step_r   <= step_nxt;
+      ends_r   <= ends_nxt;
+      forced_r <= forced_nxt;
+      action_r <= (scan_pop && (step_r == STEP_PASS)) ? action : ACT_NONE;
       if (i_start) begin
-        mode_r <= i_mode;
+        mode_r   <= i_mode;
+        claims_r <= i_claims;
+        late_r   <= i_late;
+        unheld_r <= i_unheld;
+        free_r   <= i_free;
       end
-      stage1_valid_r  <= issue;
-      stage2_valid_r  <= stage1_valid_r;
-      stage3_action_r <= action;
     end
   end
 
-  // Carry the track through the pipeline
   always_ff @(posedge i_clk) begin
-    stage1_track_r <= TRK_W'(index_r);
-    stage2_track_r <= stage1_track_r;
-    stage2_entry_r <= i_tab_rdata;
-    stage3_track_r <= stage2_track_r;
-    stage3_entry_r <= (action == ACT_COAST) ? coasted : stage2_entry_r;
+    if (scan_pop) begin
+      track_r  <= scan_item.slot;
+      entry_r  <= (action == ACT_COAST) ? coasted : scan_item.entry;
+      reason_r <= reason;
+    end
   end
 
+  // Write back or free, and send END
+  always_comb begin
+    o_tab_valid = scan_read || (action_r != ACT_NONE);
+    o_tab_req.op = TABLE_READ;
+    o_tab_req.slot = scan_slot;
+    o_tab_req.entry = entry_r;
+    if (action_r != ACT_NONE) begin
+      o_tab_req.op   = (action_r == ACT_COAST) ? TABLE_WRITE : TABLE_FREE;
+      o_tab_req.slot = track_r;
+    end
+    o_rec_push = action_r == ACT_END;
+    o_rec = track_record(
+      REC_END,
+      reason_r,
+      i_frame,
+      entry_r.gen,
+      track_r,
+      entry_r.px,
+      {
+        1'b0, entry_r.py
+      },
+      '0,
+      entry_r.age
+    );
+    o_end_lost = o_rec_push && (reason_r == END_LOST);
+    o_end_late = o_rec_push && (reason_r == END_LATE);
+    o_end_stop = o_rec_push && (reason_r == END_STOP);
+    o_end_one_point = o_rec_push && entry_r.one_point;
+  end
+
+  assign o_busy = (step_r != STEP_IDLE) || i_start;
+  assign o_counting = step_r == STEP_COUNT;
+
 `ifndef SYNTHESIS
-  a_state_returns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage2_valid_r && coasting |-> i_lookup_rsp_valid)
-  else $error("apv_tracks_sweep round state missing");
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == STEP_IDLE)
+  else $error("apv_tracks_sweep started while busy");
 
   a_room_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_out_room)
-  else $error("apv_tracks_sweep issued without output room");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_pop && (step_r == STEP_PASS) |-> i_out_room)
+  else $error("apv_tracks_sweep popped without output room");
 
-  a_mode_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !i_start |=> $stable(mode_r))
-  else $error("apv_tracks_sweep mode changed during a pass");
+  a_one_table_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(scan_read && (action_r != ACT_NONE)))
+  else $error("apv_tracks_sweep read and write in one cycle");
+
+  a_no_hold_without_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) holds |-> claims_r)
+  else $error("apv_tracks_sweep hold without claims");
 `endif
 
 endmodule

@@ -21,31 +21,35 @@ module apv_tracks_table
 
   localparam int unsigned ADDR_W = $clog2(MAX_TRACKS);
 
-  logic                 ram_en;
-  logic                 ram_we;
-  logic   [ ADDR_W-1:0] ram_addr;
-  track_t               ram_wdata;
-  track_t               ram_rdata;
+  logic                       ram_en;
+  logic                       ram_we;
+  logic   [       ADDR_W-1:0] ram_addr;
+  track_t                     ram_wdata;
+  logic   [   TRACK_BITS-1:0] ram_rdata;
 
-  logic   [COUNT_W-1:0] hwm_r;
-  logic   [COUNT_W-1:0] hwm_nxt;
-  logic   [COUNT_W-1:0] free_count_r;
-  logic   [COUNT_W-1:0] free_count_nxt;
-  logic   [  TRK_W-1:0] head_r;
-  logic   [  TRK_W-1:0] head_nxt;
-  logic   [  TRK_W-1:0] head_next_r;
-  logic   [  TRK_W-1:0] head_next_nxt;
-  logic   [  GEN_W-1:0] head_gen_r;
-  logic   [  GEN_W-1:0] head_gen_nxt;
-  logic                 head_known_r;
-  logic                 head_known_nxt;
-  logic                 refresh_r;
-  logic                 refresh_issue;
-  logic                 from_list;
-  logic                 do_alloc;
-  logic                 do_free;
-  track_t               free_entry;
-  track_t               alloc_entry;
+  logic   [      COUNT_W-1:0] hwm_r;
+  logic   [      COUNT_W-1:0] hwm_nxt;
+  logic   [      COUNT_W-1:0] free_count_r;
+  logic   [      COUNT_W-1:0] free_count_nxt;
+  logic   [        TRK_W-1:0] head_r;
+  logic   [        TRK_W-1:0] head_nxt;
+  logic   [        TRK_W-1:0] head_next_r;
+  logic   [        TRK_W-1:0] head_next_nxt;
+  logic   [        GEN_W-1:0] head_gen_r;
+  logic   [        GEN_W-1:0] head_gen_nxt;
+  logic                       head_known_r;
+  logic                       head_known_nxt;
+  logic   [TABLE_LATENCY-1:0] refresh_r;
+  logic                       refresh_issue;
+  logic                       refresh_back;
+  logic                       from_list;
+  logic                       do_alloc;
+  logic                       do_free;
+  track_t                     free_entry;
+  track_t                     alloc_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // A free entry holds only its next slot and generation
+  track_t                     refreshed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Allocate from the free list first, then above the high-water mark
   assign from_list = free_count_r != '0;
@@ -55,7 +59,7 @@ module apv_tracks_table
   assign o_full = !from_list && (hwm_r == COUNT_W'(MAX_TRACKS));
   assign o_hwm = hwm_r;
   assign o_live = hwm_r - free_count_r;
-  assign o_rdata = ram_rdata;
+  assign o_rdata = track_t'(ram_rdata);
 
   assign do_alloc = i_req_valid && (i_req.op == TABLE_ALLOC);
   assign do_free = i_req_valid && (i_req.op == TABLE_FREE);
@@ -71,7 +75,7 @@ module apv_tracks_table
   end
 
   // Read the new list head when nobody else needs the port
-  assign refresh_issue = !i_req_valid && from_list && !head_known_r && !refresh_r;
+  assign refresh_issue = !i_req_valid && from_list && !head_known_r && (refresh_r == '0);
 
   // Select the RAM access
   always_comb begin
@@ -90,8 +94,9 @@ module apv_tracks_table
   end
 
   apv_ram_sp #(
-      .DEPTH(MAX_TRACKS),
-      .WIDTH(TRACK_BITS)
+      .DEPTH            (MAX_TRACKS),
+      .WIDTH            (TRACK_BITS),
+      .REGISTERED_INPUTS(1'b1)
   ) u_ram (
       .i_clk  (i_clk),
       .i_en   (ram_en),
@@ -101,7 +106,10 @@ module apv_tracks_table
       .o_rdata(ram_rdata)
   );
 
-  // Update the free list and the high-water mark
+  // A free or an allocation moves the head, so a refresh still in flight is dropped
+  assign refresh_back = refresh_r[TABLE_LATENCY-1];
+  assign refreshed = track_t'(ram_rdata);
+
   always_comb begin
     hwm_nxt = hwm_r;
     free_count_nxt = free_count_r;
@@ -110,10 +118,9 @@ module apv_tracks_table
     head_gen_nxt = head_gen_r;
     head_known_nxt = head_known_r;
 
-    // Take the refreshed head entry
-    if (refresh_r) begin
-      head_next_nxt  = ram_rdata.px[TRK_W-1:0];
-      head_gen_nxt   = ram_rdata.gen;
+    if (refresh_back) begin
+      head_next_nxt  = refreshed.px[TRK_W-1:0];
+      head_gen_nxt   = refreshed.gen;
       head_known_nxt = 1'b1;
     end
 
@@ -140,7 +147,7 @@ module apv_tracks_table
       head_next_r <= '0;
       head_gen_r <= '0;
       head_known_r <= 1'b0;
-      refresh_r <= 1'b0;
+      refresh_r <= '0;
     end else begin
       hwm_r <= hwm_nxt;
       free_count_r <= free_count_nxt;
@@ -148,7 +155,11 @@ module apv_tracks_table
       head_next_r <= head_next_nxt;
       head_gen_r <= head_gen_nxt;
       head_known_r <= head_known_nxt;
-      refresh_r <= refresh_issue;
+      if (do_free || do_alloc) begin
+        refresh_r <= '0;
+      end else begin
+        refresh_r <= {refresh_r[TABLE_LATENCY-2:0], refresh_issue};
+      end
     end
   end
 
@@ -183,6 +194,11 @@ module apv_tracks_table
       do_free |-> live_shadow_r[ADDR_W'(i_req.slot)])
   else $error("apv_tracks_table freeing a slot that is not live");
 
+  a_write_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && (i_req.op == TABLE_WRITE) |-> live_shadow_r[ADDR_W'(i_req.slot)])
+  else $error("apv_tracks_table writing a slot that is not live");
+
   a_below_hwm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && (i_req.op != TABLE_ALLOC) |-> COUNT_W'(i_req.slot) < hwm_r)
@@ -192,10 +208,10 @@ module apv_tracks_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= hwm_r)
   else $error("apv_tracks_table free count above the high-water mark");
 
-  a_slot_range :
+  a_refresh_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid |-> COUNT_W'(i_req.slot) < COUNT_W'(MAX_TRACKS))
-  else $error("apv_tracks_table slot out of range");
+      refresh_back |-> !refreshed.valid && (32'(refreshed.px) < MAX_TRACKS))
+  else $error("apv_tracks_table free list entry is not free");
 `endif
 
 endmodule

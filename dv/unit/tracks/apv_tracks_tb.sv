@@ -5,13 +5,15 @@ module apv_tracks_tb
 #(
     parameter int unsigned MAX_TRACKS = 64,
     parameter int MAXP = 96,
-    parameter int NF = 18,
+    parameter int NF = 44,
     parameter int W = 128,
     parameter int H = 64,
-    parameter int CYCLE_LIMIT = 400000
+    parameter int CYCLE_LIMIT = 1000000
 );
 
   localparam int MT = MAX_TRACKS;
+  localparam int ONE_POINT_KEY = 1 << 21;
+  localparam int NO_MATCH_KEY = 1 << 20;
 
   logic i_clk = 1'b0;
   logic i_rst_n = 1'b0;
@@ -31,13 +33,11 @@ module apv_tracks_tb
   logic                      job_valid;
   logic                      job_ready;
   job_t                      job;
-  logic                      birth_valid;
-  logic                      birth_ready;
-  birth_t                    birth;
   logic                      clear_valid;
   logic        [COUNT_W-1:0] clear_count;
   logic                      clear_done;
   logic                      claim_applied;
+  logic        [COUNT_W-1:0] held_count;
   logic                      lookup_valid;
   logic                      lookup_ready;
   lookup_req_t               lookup;
@@ -75,13 +75,11 @@ module apv_tracks_tb
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
-      .i_birth_valid     (birth_valid),
-      .o_birth_ready     (birth_ready),
-      .i_birth           (birth),
       .o_clear_valid     (clear_valid),
       .o_clear_count     (clear_count),
       .i_clear_done      (clear_done),
       .i_claim_applied   (claim_applied),
+      .i_held_count      (held_count),
       .o_lookup_valid    (lookup_valid),
       .i_lookup_ready    (lookup_ready),
       .o_lookup          (lookup),
@@ -108,15 +106,18 @@ module apv_tracks_tb
   int          host_ready_pct;
   int          store_ready_pct;
   int          particles;
+  int          nframes;
   int          close_period;
   int          first_close;
   int          reset_at;
   int          stop_mode;
   int          stall_frames;
+  int          gap_low;
+  int          gap_high;
+  int          debug_k = -1;
   int          stall_left = -1;
   int          stall_until = 0;
   int          max_behind = 0;
-  int          n_skipped = 0;
   int unsigned rng_state;
   int          errors = 0;
   int          cycle = 0;
@@ -157,17 +158,17 @@ module apv_tracks_tb
   link_t fr_link      [NF];
   bit    stop_after   [NF];
 
-  // Last frame of the epoch that holds frame k, or NF + 2 when no stop follows it
-  function automatic int epoch_end(int k);
-    for (int f = k; f < NF; f++) begin
-      if (f >= 0 && stop_after[f]) return f;
+  // Last frame of the run that holds frame k, or past the scene when no stop follows it
+  function automatic int run_end(int k);
+    for (int f = (k < 0) ? 0 : k; f < nframes; f++) begin
+      if (stop_after[f]) return f;
     end
-    return NF + 2;
+    return nframes + 2;
   endfunction
 
   // Particles of frame f as a linking of frame k sees them
   function automatic int seen_count(int k, int f);
-    return (f > epoch_end(k) || f >= NF) ? 0 : fr_count[f];
+    return (f > run_end(k) || f >= nframes) ? 0 : fr_count[f];
   endfunction
 
   // Squared radius from a float field, from the Radii rule
@@ -255,15 +256,15 @@ module apv_tracks_tb
       fr_link[f].r2 = chance(50) ? 7'h0A : 7'h0C;
       fr_link[f].rb = chance(50) ? 7'h1A : 7'h22;
       fr_link[f].max_cand = 3'(rand_range(1, 4));
-      fr_link[f].gap = 2'(rand_range(0, 2));
+      fr_link[f].gap = 2'(rand_range(gap_low, gap_high));
     end
   endtask
 
-  // Ranked candidate list of one track, from the Track search rule
-  task automatic ranked_list(input int fk1, input int n1, input int fk2, input int n2,
-                             input longint px, input longint py, input longint vx, input longint vy,
-                             input longint r1sq, input longint r2sq, input int max_cand,
-                             output int count, output int part[4], output longint key[4]);
+  // Candidates of an established track, from the Established search and Keys rules
+  task automatic established_list(
+      input int fk1, input int n1, input int fk2, input int n2, input longint px, input longint py,
+      input longint vx, input longint vy, input longint r1sq, input longint r2sq,
+      input int max_cand, output int count, output int part[4], output longint key[4]);
     longint q1x, q1y, d, best, q2x, q2y;
     int     cand  [4];
     longint cand_d[4];
@@ -303,7 +304,7 @@ module apv_tracks_tb
         if (d <= r2sq && (best < 0 || d < best)) best = d;
       end
       part[c] = cand[c];
-      key[c]  = (best >= 0) ? best : 65536 + cand_d[c];
+      key[c]  = (best >= 0) ? best : NO_MATCH_KEY + cand_d[c];
     end
 
     // Order by (key, index)
@@ -324,37 +325,73 @@ module apv_tracks_tb
     count = n;
   endtask
 
-  // Linked bits as the store holds them and as the model tracks them
-  bit ps_linked[SLOTS][MAXP];
-  bit m_linked [ NF+2][MAXP];
+  // Candidates of a one-point track, from the One-point search rule
+  task automatic one_point_list(input int fk1, input int n1, input int fk2, input int n2,
+                                input longint px, input longint py, input longint rbsq,
+                                input longint r2sq, input int max_cand, output int count,
+                                output int part[4], output longint key[4]);
+    int     near  [8];
+    longint near_d[8];
+    int     n;
+    longint d, ex, ey;
+    n = 0;
 
-  // Nearest frame-k orphan whose continuation finds a frame-(k+2) particle
-  function automatic int nearest_orphan(input int fk, input int fk2, input int n2, input longint cx,
-                                        input longint cy, input longint rbsq, input longint r2sq,
-                                        input bit from_store);
-    longint d, best_d, ex, ey;
-    int best;
-    bit orphan, hit;
-    best   = -1;
-    best_d = 0;
-    for (int o = 0; o < fr_count[fk]; o++) begin
-      orphan = from_store ? !ps_linked[fk%SLOTS][o] : !m_linked[fk][o];
-      d = dist2(fr_x[fk][o], fr_y[fk][o], cx, cy);
-      if (orphan && d <= rbsq && (best < 0 || d < best_d)) begin
-        ex  = 2 * cx - fr_x[fk][o];
-        ey  = 2 * cy - fr_y[fk][o];
-        hit = 0;
-        for (int j = 0; j < n2; j++) begin
-          if (dist2(fr_x[fk2][j], fr_y[fk2][j], ex, ey) <= r2sq) hit = 1;
+    // Take the 8 nearest within rb, by (dist2, index)
+    for (int i = 0; i < n1; i++) begin
+      d = dist2(fr_x[fk1][i], fr_y[fk1][i], px, py);
+      if (d <= rbsq) begin
+        int pos;
+        pos = n;
+        while (pos > 0 && (near_d[pos-1] > d || (near_d[pos-1] == d && near[pos-1] > i))) begin
+          if (pos < 8) begin
+            near[pos]   = near[pos-1];
+            near_d[pos] = near_d[pos-1];
+          end
+          pos--;
         end
-        if (hit) begin
-          best   = o;
-          best_d = d;
+        if (pos < 8) begin
+          near[pos]   = i;
+          near_d[pos] = d;
+          if (n < 8) n++;
         end
       end
     end
-    return best;
-  endfunction
+
+    // Keep the first max_cand whose straight continuation finds a frame-(k+2) particle, keyed
+    // by the smallest miss of that continuation
+    count = 0;
+    for (int c = 0; c < n && count < max_cand; c++) begin
+      longint best;
+      ex   = 2 * fr_x[fk1][near[c]] - px;
+      ey   = 2 * fr_y[fk1][near[c]] - py;
+      best = -1;
+      for (int j = 0; j < n2; j++) begin
+        d = dist2(fr_x[fk2][j], fr_y[fk2][j], ex, ey);
+        if (d <= r2sq && (best < 0 || d < best)) best = d;
+      end
+      if (best >= 0) begin
+        part[count] = near[c];
+        key[count]  = ONE_POINT_KEY + best;
+        count++;
+      end
+    end
+
+    // Order by (key, index)
+    for (int a = 1; a < count; a++) begin
+      for (int b = a; b > 0; b--) begin
+        if (key[b-1] > key[b] || (key[b-1] == key[b] && part[b-1] > part[b])) begin
+          int tp;
+          longint tk;
+          tp = part[b];
+          part[b] = part[b-1];
+          part[b-1] = tp;
+          tk = key[b];
+          key[b] = key[b-1];
+          key[b-1] = tk;
+        end
+      end
+    end
+  endtask
 
   // Records as the interface specification lays them out
   function automatic logic [127:0] make_record(int kind, int flags, int frame, int gen, int slot,
@@ -369,20 +406,6 @@ module apv_tracks_tb
     return (value > 65535) ? 65535 : int'(value);
   endfunction
 
-  // Model of the track table
-  bit m_valid[MT];
-  longint m_px[MT], m_py[MT], m_vx[MT], m_vy[MT];
-  int m_gen[MT], m_age[MT], m_gap[MT];
-  int           m_free    [$];
-  int           m_hwm = 0;
-  logic [127:0] expected  [$];
-  logic [127:0] actual    [$];
-
-  // Where a late linking stopped: nowhere, in the coast pass, or in the walk
-  localparam int CUT_NONE = 0;
-  localparam int CUT_SWEEP = 1;
-  localparam int CUT_WALK = 2;
-
   function automatic longint sat_vel(longint v);
     return (v > 1023) ? 1023 : ((v < -1023) ? -1023 : v);
   endfunction
@@ -391,234 +414,352 @@ module apv_tracks_tb
     return (v < 0) ? 0 : ((v > high) ? high : v);
   endfunction
 
-  // One linking of the model, cut short as a late linking would be, into the expected batch
-  task automatic model_link(int k, int cut_kind, int cut_value, int eob_flags);
-    int fk1, fk2, count;
+  // Model of the track table
+  bit m_valid[MT], m_op[MT];
+  longint m_px[MT], m_py[MT], m_vx[MT], m_vy[MT];
+  int m_gen[MT], m_age[MT], m_gap[MT];
+  int           m_free        [$];
+  int           m_hwm = 0;
+  logic [127:0] expected      [$];
+  logic [127:0] actual        [$];
+  int           m_table_drops;
+
+  function automatic int model_alloc();
+    int t;
+    if (m_free.size() > 0) begin
+      t = m_free.pop_back();
+      m_gen[t] = (m_gen[t] + 1) % 256;
+    end else if (m_hwm < MT) begin
+      t = m_hwm;
+      m_hwm++;
+      m_gen[t] = 0;
+    end else begin
+      return -1;
+    end
+    m_valid[t] = 1;
+    return t;
+  endfunction
+
+  function automatic void model_end(int t, int reason, int frame);
+    expected.push_back(make_record(
+                       3, reason, frame, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
+    m_valid[t] = 0;
+    m_free.push_back(t);
+  endfunction
+
+  // Walk order of a frame: bin rows, bins, then the highest index first
+  function automatic void walk_order(int f, int n, ref int order[$]);
+    order.delete();
+    for (int by = 0; by < (H + 15) / 16; by++) begin
+      for (int bx = 0; bx < (W + 15) / 16; bx++) begin
+        for (int c = n - 1; c >= 0; c--) begin
+          if ((fr_x[f][c] >> 9) == bx && (fr_y[f][c] >> 9) == by) order.push_back(c);
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [127:0] eob_record(int flags, int frame, int detect, int link_drops,
+                                              int trk, int nw, int en, int stored);
+    return {
+      4'd4,
+      4'(flags),
+      24'(frame),
+      16'(detect),
+      16'(link_drops),
+      16'(trk),
+      16'(nw),
+      16'(en),
+      16'(stored)
+    };
+  endfunction
+
+  function automatic int detect_of(int f);
+    return sat16(fr_fifo_drops[f] + fr_cap_drops[f]);
+  endfunction
+
+  // Update pass over frame f, stopping once limit records have left
+  bit unreached[MT];
+
+  task automatic model_update(int f, int n, bit have_claims, bit cl_valid[MAXP],
+                              int cl_holder[MAXP], int limit, output int n_trk, output int n_new);
+    int order[$];
+    n_trk = 0;
+    n_new = 0;
+    for (int t = 0; t < MT; t++) unreached[t] = 0;
+    walk_order(f, n, order);
+    foreach (order[i]) begin
+      int c, flags_c;
+      c = order[i];
+
+      // A walk cut by a reopened slot leaves its holders waiting
+      if (n_trk + n_new >= limit) begin
+        if (have_claims && cl_valid[c]) unreached[cl_holder[c]] = 1;
+        continue;
+      end
+      flags_c = 2 * fr_sat[f][c] + fr_fb[f][c];
+      if (have_claims && cl_valid[c]) begin
+        int t;
+        t = cl_holder[c];
+        m_vx[t] = sat_vel(fr_x[f][c] - m_px[t]);
+        m_vy[t] = sat_vel(fr_y[f][c] - m_py[t]);
+        m_px[t] = fr_x[f][c];
+        m_py[t] = fr_y[f][c];
+        m_gap[t] = 0;
+        m_op[t] = 0;
+        m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
+        expected.push_back(
+            make_record(1, flags_c, f, m_gen[t], t, fr_x[f][c], fr_y[f][c], fr_amp[f][c], m_age[t]
+            ));
+        n_trk++;
+      end else begin
+        int t;
+        t = model_alloc();
+        if (t < 0) begin
+          m_table_drops++;
+        end else begin
+          m_px[t]  = fr_x[f][c];
+          m_py[t]  = fr_y[f][c];
+          m_vx[t]  = 0;
+          m_vy[t]  = 0;
+          m_op[t]  = 1;
+          m_age[t] = 0;
+          m_gap[t] = 0;
+          expected.push_back(make_record(
+                             2, flags_c, f, m_gen[t], t, fr_x[f][c], fr_y[f][c], fr_amp[f][c], 0));
+          n_new++;
+        end
+      end
+    end
+  endtask
+
+  // Update-only pass of a run's first frame
+  task automatic model_first(int f, int flags, int limit);
+    int n_trk, n_new, stored;
+    bit no_claim [MAXP];
+    int no_holder[MAXP];
+    stored = (flags[3]) ? 0 : fr_count[f];
+    if (!flags[1]) model_update(f, fr_count[f], 0, no_claim, no_holder, limit, n_trk, n_new);
+    else {n_trk, n_new} = '0;
+    expected.push_back(
+        eob_record(
+        flags, f, flags[3] ? 0 : detect_of(f), stored - n_trk - n_new, n_trk, n_new, 0, stored));
+  endtask
+
+  // Candidate lists of the live tracks at the start of a linking
+  int     list_n[MT];
+  int     list_p[MT] [4];
+  longint list_k[MT] [4];
+
+  task automatic model_lists(int k);
+    int fk1, fk2, n1, n2, last;
     link_t link;
-    int list_n[MT], list_p[MT][4];
-    longint list_k   [  MT] [4];
+    fk1  = k + 1;
+    fk2  = k + 2;
+    last = run_end(k);
+    n1   = seen_count(k, fk1);
+    n2   = seen_count(k, fk2);
+    link = fr_link[(fk2<last)?fk2 : last];
+    for (int t = 0; t < MT; t++) begin
+      int p[4];
+      longint kk[4];
+      list_n[t] = 0;
+      if (m_valid[t]) begin
+        if (m_op[t]) begin
+          one_point_list(fk1, n1, fk2, n2, m_px[t], m_py[t], radius_sq(link.rb), radius_sq(link.r2),
+                         int'(link.max_cand), list_n[t], p, kk);
+        end else begin
+          established_list(fk1, n1, fk2, n2, m_px[t], m_py[t], m_vx[t], m_vy[t], radius_sq(link.r1),
+                           radius_sq(link.r2), int'(link.max_cand), list_n[t], p, kk);
+        end
+        for (int c = 0; c < 4; c++) begin
+          list_p[t][c] = p[c];
+          list_k[t][c] = kk[c];
+        end
+        if (debug_k == k) begin
+          $display(
+              "debug k %0d track %0d op %0d p %0d,%0d v %0d,%0d gap %0d: %0d cands %0d/%0d %0d/%0d %0d/%0d",
+              k, t, m_op[t], m_px[t], m_py[t], m_vx[t], m_vy[t], m_gap[t], list_n[t], p[0], kk[0],
+              p[1], kk[1], p[2], kk[2]);
+        end
+      end
+    end
+  endtask
+
+  // One linking of the model. A late linking was cut in round cut_round before the first
+  // search of kind cut_kind (0 established, 1 one-point) at slot cut_slot or later.
+  task automatic model_link(int k, int flags, int cut_round, int cut_kind, int cut_slot,
+                            int walk_limit, int give_up);
+    int fk1, n1, last, gap_limit;
     bit     cl_valid [MAXP];
     int     cl_holder[MAXP];
     longint cl_key   [MAXP];
     int     st_rank  [  MT];
     bit st_holds[MT], st_pend[MT], st_next[MT];
-    bit outcome [MT];
-    bit stopped;
-    int n_trk, n_new, n_end, unlinked, sweep_end;
-    int n1, n2, last;
-    fk1   = k + 1;
-    fk2   = k + 2;
-    last  = epoch_end(k);
-    n1    = seen_count(k, fk1);
-    n2    = seen_count(k, fk2);
-    link  = fr_link[(fk2 < last) ? fk2 : last];
+    int n_trk, n_new, n_end, held, live, unheld, free_slots, ends, forced, stored;
+    bit late, empty_k1;
+    fk1 = k + 1;
+    last = run_end(k);
+    empty_k1 = (k == last);
+    n1 = seen_count(k, fk1);
+    gap_limit = int'(fr_link[(k+2<last)?k+2 : last].gap);
+    late = flags[0];
     n_trk = 0;
     n_new = 0;
     n_end = 0;
+    stored = flags[3] ? 0 : n1;
 
-    // Rank the candidates of every live track
-    for (int t = 0; t < MT; t++) begin
-      if (m_valid[t]) begin
-        int p[4];
-        longint kk[4];
-        ranked_list(fk1, n1, fk2, n2, m_px[t], m_py[t], m_vx[t], m_vy[t], radius_sq(link.r1),
-                    radius_sq(link.r2), int'(link.max_cand), count, p, kk);
-        list_n[t] = count;
-        for (int c = 0; c < 4; c++) begin
-          list_p[t][c] = p[c];
-          list_k[t][c] = kk[c];
+    // A skipped linking, or one given up before its coast pass, ends every track late
+    if (flags[1] || give_up == 2) begin
+      for (int t = 0; t < MT; t++) begin
+        if (m_valid[t]) begin
+          model_end(t, 2, fk1);
+          n_end++;
         end
       end
-      st_rank[t]  = 0;
-      st_holds[t] = 0;
-      st_pend[t]  = m_valid[t];
-      outcome[t]  = 0;
+      expected.push_back(eob_record(
+                         flags,
+                         fk1,
+                         (flags[3] || fk1 >= nframes || fk1 > last) ? 0 : detect_of(
+                             fk1
+                         ),
+                         stored,
+                         0,
+                         0,
+                         n_end,
+                         stored
+                         ));
+      return;
     end
-    for (int i = 0; i < MAXP; i++) cl_valid[i] = 0;
 
-    // Claim rounds
-    for (int round = 1; round <= 3; round++) begin
+    // Claim rounds, applied in slot order with established tracks first
+    for (int i = 0; i < MAXP; i++) cl_valid[i] = 0;
+    for (int t = 0; t < MT; t++) begin
+      st_rank[t]  = -1;
+      st_holds[t] = 0;
+      st_pend[t]  = m_valid[t] && !empty_k1;
+    end
+    for (int round = 1; round <= 3 && round <= cut_round && !empty_k1; round++) begin
       for (int t = 0; t < MT; t++) st_next[t] = 0;
-      for (int t = 0; t < MT; t++) begin
-        if (m_valid[t] && st_pend[t]) begin
-          int rank;
-          rank = (round == 1) ? 0 : st_rank[t] + 1;
-          st_rank[t] = rank;
-          if (rank < list_n[t]) begin
-            int pi;
-            longint kk;
-            pi = list_p[t][rank];
-            kk = list_k[t][rank];
-            if (!cl_valid[pi] || cl_key[pi] > kk || (cl_key[pi] == kk && cl_holder[pi] > t)) begin
-              if (cl_valid[pi]) begin
-                st_holds[cl_holder[pi]] = 0;
-                st_next[cl_holder[pi]]  = 1;
-              end
-              cl_valid[pi]  = 1;
-              cl_holder[pi] = t;
-              cl_key[pi]    = kk;
-              st_holds[t]   = 1;
-            end else begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int t = 0; t < MT; t++) begin
+          if (m_valid[t] && st_pend[t] && int'(m_op[t]) == kind) begin
+            int rank;
+            if (round == cut_round && (kind > cut_kind || (kind == cut_kind && t >= cut_slot))) begin
+              // Never searched before the deadline, so the track stays without an outcome
               st_next[t] = 1;
+              continue;
+            end
+            rank = st_rank[t] + 1;
+            st_rank[t] = rank;
+            if (rank < list_n[t]) begin
+              int pi;
+              longint kk;
+              pi = list_p[t][rank];
+              kk = list_k[t][rank];
+              if (!cl_valid[pi] || cl_key[pi] > kk || (cl_key[pi] == kk && cl_holder[pi] > t)) begin
+                if (cl_valid[pi]) begin
+                  st_holds[cl_holder[pi]] = 0;
+                  st_next[cl_holder[pi]]  = (round < 3);
+                end
+                cl_valid[pi]  = 1;
+                cl_holder[pi] = t;
+                cl_key[pi]    = kk;
+                st_holds[t]   = 1;
+              end else begin
+                st_next[t] = (round < 3);
+              end
             end
           end
         end
       end
       for (int t = 0; t < MT; t++) st_pend[t] = st_next[t];
     end
+    if (cut_round > 3) begin
+      for (int t = 0; t < MT; t++) st_pend[t] = 0;
+    end
 
-    // Coast or end the tracks that hold nothing
-    sweep_end = (cut_kind == CUT_SWEEP) ? cut_value : MT;
-    for (int t = 0; t < sweep_end; t++) begin
+    // Count what the coast pass ends, then end just enough coasting tracks
+    held = 0;
+    live = 0;
+    ends = 0;
+    for (int i = 0; i < MAXP; i++) held += int'(cl_valid[i]);
+    for (int t = 0; t < MT; t++) begin
+      if (m_valid[t]) begin
+        live++;
+        if (!st_holds[t] && ((late && st_pend[t]) || m_op[t] || m_gap[t] >= gap_limit)) ends++;
+      end
+    end
+    unheld = n1 - held;
+    free_slots = MT - live;
+    forced = (unheld > free_slots + ends) ? unheld - free_slots - ends : 0;
+    for (int t = 0; t < MT; t++) begin
       if (m_valid[t] && !st_holds[t]) begin
-        outcome[t] = 1;
-        if (m_gap[t] < int'(link.gap)) begin
+        if (late && st_pend[t]) begin
+          model_end(t, 2, fk1);
+          n_end++;
+        end else if (m_op[t] || m_gap[t] >= gap_limit || forced > 0) begin
+          if (!(m_op[t] || m_gap[t] >= gap_limit)) forced--;
+          model_end(t, 1, fk1);
+          n_end++;
+        end else begin
           m_px[t]  = clamp(m_px[t] + m_vx[t], 32 * (W - 1));
           m_py[t]  = clamp(m_py[t] + m_vy[t], 32 * (H - 1));
           m_gap[t] = m_gap[t] + 1;
           m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
-        end else begin
-          expected.push_back(make_record(
-                             3, 1, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
-          n_end++;
-          m_valid[t] = 0;
-          m_free.push_back(t);
         end
       end
     end
 
-    // Walk frame k+1
-    stopped = (cut_kind == CUT_SWEEP);
-    for (int by = 0; by < (H + 15) / 16; by++) begin
-      for (int bx = 0; bx < (W + 15) / 16; bx++) begin
-        for (int c = n1 - 1; c >= 0; c--) begin
-          if (cut_kind == CUT_WALK && n_trk >= cut_value) stopped = 1;
-          if (!stopped && (fr_x[fk1][c] >> 9) == bx && (fr_y[fk1][c] >> 9) == by) begin
-            int flags_c;
-            flags_c = 2 * fr_sat[fk1][c] + fr_fb[fk1][c];
-            if (cl_valid[c]) begin
-              int t;
-              t = cl_holder[c];
-              m_vx[t] = sat_vel(fr_x[fk1][c] - m_px[t]);
-              m_vy[t] = sat_vel(fr_y[fk1][c] - m_py[t]);
-              m_px[t] = fr_x[fk1][c];
-              m_py[t] = fr_y[fk1][c];
-              m_gap[t] = 0;
-              m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
-              outcome[t] = 1;
-              expected.push_back(
-                  make_record(
-                  1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c], fr_y[fk1][c], fr_amp[fk1][c], m_age[t]
-                  ));
-              n_trk++;
-              m_linked[fk1][c] = 1;
-            end else begin
-              int o;
-              o = nearest_orphan(k, fk2, n2, fr_x[fk1][c], fr_y[fk1][c], radius_sq(link.rb),
-                                 radius_sq(link.r2), 0);
-              if (o >= 0) begin
-                int t;
-                if (m_free.size() > 0) begin
-                  t = m_free.pop_back();
-                  m_gen[t] = (m_gen[t] + 1) % 256;
-                end else if (m_hwm < MT) begin
-                  t = m_hwm;
-                  m_hwm++;
-                  m_gen[t] = 0;
-                end else begin
-                  t = -1;
-                end
-                if (t >= 0) begin
-                  m_valid[t] = 1;
-                  m_px[t] = fr_x[fk1][c];
-                  m_py[t] = fr_y[fk1][c];
-                  m_vx[t] = sat_vel(fr_x[fk1][c] - fr_x[k][o]);
-                  m_vy[t] = sat_vel(fr_y[fk1][c] - fr_y[k][o]);
-                  m_age[t] = 1;
-                  m_gap[t] = 0;
-                  outcome[t] = 1;
-                  expected.push_back(make_record(
-                                     2,
-                                     2 * fr_sat[k][o] + fr_fb[k][o],
-                                     k,
-                                     m_gen[t],
-                                     t,
-                                     fr_x[k][o],
-                                     fr_y[k][o],
-                                     fr_amp[k][o],
-                                     0
-                                     ));
-                  expected.push_back(
-                      make_record(
-                      1, flags_c, fk1, m_gen[t], t, fr_x[fk1][c], fr_y[fk1][c], fr_amp[fk1][c], 1));
-                  n_new++;
-                  n_trk++;
-                  m_linked[k][o]   = 1;
-                  m_linked[fk1][c] = 1;
-                end
-              end
-            end
-          end
-        end
-      end
-    end
-
-    // End late every track still waiting for its outcome
-    if (cut_kind != CUT_NONE) begin
-      for (int t = 0; t < MT; t++) begin
-        if (m_valid[t] && !outcome[t]) begin
-          expected.push_back(make_record(
-                             3, 2, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
-          n_end++;
-          m_valid[t] = 0;
-          m_free.push_back(t);
-        end
-      end
-    end
-
-    // End every track that is left after the last linking of an epoch
-    if (k == last) begin
+    // Update pass, or END stop for every track after the last linking of a run. A linking
+    // given up before its walk ends every track left late instead.
+    if (give_up == 1) begin
       for (int t = 0; t < MT; t++) begin
         if (m_valid[t]) begin
-          expected.push_back(make_record(
-                             3, 3, fk1, m_gen[t], t, int'(m_px[t]), int'(m_py[t]), 0, m_age[t]));
+          model_end(t, 2, fk1);
           n_end++;
-          m_valid[t] = 0;
-          m_free.push_back(t);
+        end
+      end
+    end else if (!empty_k1) begin
+      model_update(fk1, n1, 1, cl_valid, cl_holder, walk_limit, n_trk, n_new);
+      for (int t = 0; t < MT; t++) begin
+        if (unreached[t] && m_valid[t]) begin
+          model_end(t, 2, fk1);
+          n_end++;
+        end
+      end
+    end else begin
+      for (int t = 0; t < MT; t++) begin
+        if (m_valid[t]) begin
+          model_end(t, 3, fk1);
+          n_end++;
         end
       end
     end
-
-    // Close the batch
-    unlinked = 0;
-    for (int o = 0; o < fr_count[k]; o++) begin
-      if (!m_linked[k][o]) unlinked++;
-    end
-    expected.push_back({
-                       4'd4,
-                       4'(eob_flags),
-                       24'(fk1),
-                       16'((fk1 < NF && fk1 <= last) ? sat16(
-                           fr_fifo_drops[fk1] + fr_cap_drops[fk1]
-                       ) : 0),
-                       16'(unlinked),
-                       16'(n_trk),
-                       16'(n_new),
-                       16'(n_end),
-                       16'(n1)
-                       });
+    expected.push_back(eob_record(
+                       flags,
+                       fk1,
+                       (fk1 >= nframes || fk1 > last) ? 0 : detect_of(
+                           fk1
+                       ),
+                       stored - n_trk - n_new,
+                       n_trk,
+                       n_new,
+                       n_end,
+                       stored
+                       ));
   endtask
 
   // Save and restore the model around a linking that may have been cut short
-  bit save_valid[MT];
+  bit save_valid[MT], save_op[MT];
   longint save_px[MT], save_py[MT], save_vx[MT], save_vy[MT];
   int save_gen[MT], save_age[MT], save_gap[MT];
   int save_free[$];
-  int save_hwm;
-  bit save_linked_k[MAXP], save_linked_k1[MAXP];
+  int save_hwm, save_drops;
 
-  task automatic model_save(int k);
+  task automatic model_save();
     save_valid = m_valid;
+    save_op = m_op;
     save_px = m_px;
     save_py = m_py;
     save_vx = m_vx;
@@ -628,12 +769,12 @@ module apv_tracks_tb
     save_gap = m_gap;
     save_free = m_free;
     save_hwm = m_hwm;
-    save_linked_k = m_linked[k];
-    save_linked_k1 = m_linked[k+1];
+    save_drops = m_table_drops;
   endtask
 
-  task automatic model_restore(int k);
+  task automatic model_restore();
     m_valid = save_valid;
+    m_op = save_op;
     m_px = save_px;
     m_py = save_py;
     m_vx = save_vx;
@@ -643,8 +784,7 @@ module apv_tracks_tb
     m_gap = save_gap;
     m_free = save_free;
     m_hwm = save_hwm;
-    m_linked[k] = save_linked_k;
-    m_linked[k+1] = save_linked_k1;
+    m_table_drops = save_drops;
     expected.delete();
   endtask
 
@@ -656,63 +796,124 @@ module apv_tracks_tb
     return 1;
   endfunction
 
-  // Check a received batch against the model, finding where a late linking stopped
-  int late_cut_sweep = 0;
-  int late_cut_walk = 0;
+  // Batches in the order they must arrive: the first frame of each run, then its linkings
+  int due_first[$];
+  int due_k[$];
+  int late_cuts = 0;
+  int late_mid_round = 0;
+  int given_up = 0;
+  int linking_walk_cuts = 0;
+  int walk_cuts = 0;
+  int lost_batches = 0;
+  int first_batches = 0;
+  int forced_seen = 0;
 
+  task automatic plan_batches();
+    int f0;
+    due_first.delete();
+    due_k.delete();
+    f0 = 0;
+    while (f0 < nframes) begin
+      int last, top;
+      last = run_end(f0);
+      due_first.push_back(1);
+      due_k.push_back(f0);
+      top = (last < nframes) ? last : nframes - 3;
+      for (int k = f0; k <= top; k++) begin
+        due_first.push_back(0);
+        due_k.push_back(k);
+      end
+      if (last >= nframes) break;
+      f0 = last + 1;
+    end
+  endtask
+
+  // Check a received batch against the model, finding where a late linking was cut
   link_perf_t perf_queue[$];
   int perf_checked = 0;
 
-  task automatic check_batch(int k, int flags);
-    int n_trk_actual;
-    int live_at_start;
+  task automatic check_batch(bit is_first, int k, int flags);
+    int walk_records, live_at_start;
     bit found;
+    walk_records = 0;
+    foreach (actual[i]) begin
+      if (actual[i][127:124] == 4'd1 || actual[i][127:124] == 4'd2) walk_records++;
+    end
     live_at_start = 0;
     for (int t = 0; t < MT; t++) live_at_start += int'(m_valid[t]);
     if (perf_queue.size() == 0) begin
-      fail($sformatf("batch %0d arrived without its linking time", k));
+      fail($sformatf("batch of frame %0d arrived without its linking time", k));
     end else begin
       link_perf_t perf;
       perf = perf_queue.pop_front();
+      $display(
+          "linking time of frame %0d: %0d cycles, rounds %0d, coast %0d, update %0d, %0d tracks",
+          is_first ? k : k + 1, perf.cycles, perf.search, perf.coast, perf.update, perf.tracks);
       if (int'(perf.tracks) != live_at_start) begin
         fail($sformatf(
-             "batch %0d: linking started with %0d tracks, the model had %0d",
-             k,
-             perf.tracks,
-             live_at_start
-             ));
+             "linking started with %0d tracks, the model had %0d", perf.tracks, live_at_start));
+      end
+      if (is_first && (perf.search != 0 || perf.coast != 0)) begin
+        fail("first-frame pass reports claim or coast cycles");
       end
       perf_checked++;
     end
-    model_save(k);
-    model_restore(k);
-    model_link(k, CUT_NONE, 0, flags);
-    found = batch_matches();
-    if (!found && flags[0]) begin
-      n_trk_actual = 0;
-      foreach (actual[i]) begin
-        if (actual[i][127:124] == 4'd1) n_trk_actual++;
-      end
-      if (n_trk_actual > 0) begin
-        model_restore(k);
-        model_link(k, CUT_WALK, n_trk_actual, flags);
-        found = batch_matches();
-        if (found) late_cut_walk++;
-      end else begin
-        for (int c = 0; c <= MT && !found; c++) begin
-          model_restore(k);
-          model_link(k, CUT_SWEEP, c, flags);
-          found = batch_matches();
+    model_save();
+    expected.delete();
+    if (is_first) begin
+      model_first(k, flags, flags[0] ? walk_records : MAXP);
+      found = batch_matches();
+      if (found && flags[0]) walk_cuts++;
+    end else begin
+      model_lists(k);
+      model_link(k, flags, 4, 0, 0, flags[0] ? walk_records : MAXP, 0);
+      found = batch_matches();
+      for (int r = 1; r <= 3 && !found && flags[0]; r++) begin
+        for (int kind = 0; kind < 2 && !found; kind++) begin
+          for (int c = 0; c <= MT && !found; c++) begin
+            model_restore();
+            model_link(k, flags, r, kind, c, walk_records, 0);
+            found = batch_matches();
+            if (found && (r > 1 || kind > 0 || c > 0)) late_mid_round++;
+          end
         end
-        if (found) late_cut_sweep++;
+      end
+      if (found && flags[0]) late_cuts++;
+      if (found && flags[0]) begin
+        bit after_walk;
+        after_walk = 0;
+        foreach (actual[i]) begin
+          if (actual[i][127:124] inside {4'd1, 4'd2}) after_walk = 1;
+          if (after_walk && actual[i][127:124] == 4'd3 && actual[i][123:120] == 4'd2) begin
+            linking_walk_cuts++;
+            break;
+          end
+        end
+      end
+
+      // A slot reopened before the walk gives the linking up, before or after its coast pass
+      for (int g = 1; g <= 2 && !found && flags[0] && walk_records == 0; g++) begin
+        for (int r = 1; r <= 4 && !found; r++) begin
+          for (int kind = 0; kind < 2 && !found; kind++) begin
+            for (int c = 0; c <= MT && !found; c++) begin
+              model_restore();
+              model_link(k, flags, r, kind, c, 0, g);
+              found = batch_matches();
+              if (r == 4) c = MT;
+            end
+          end
+        end
+        if (found) given_up++;
       end
     end
     if (!found) begin
-      model_restore(k);
-      model_link(k, CUT_NONE, 0, flags);
+      model_restore();
+      if (is_first) model_first(k, flags, MAXP);
+      else model_link(k, flags, 4, 0, 0, MAXP, 0);
       fail($sformatf(
-           "batch %0d differs from the model, %0d records against %0d",
-           k,
+           "%s batch of frame %0d differs from the model, %0d records against %0d",
+           is_first ? "first-frame" : "linking",
+           is_first ? k : k + 1,
            actual.size(),
            expected.size()
            ));
@@ -723,26 +924,30 @@ module apv_tracks_tb
     end
   endtask
 
-  // Store stand-in: descriptors, closes and the access port
-  int slot_frame[SLOTS];
-  int closed_frames = 0;
-  int close_timer = 0;
-  bit eob_seen[NF];
-  int flight_op;
-  int stop_timer = 0;
-  int stop_waiting = -1;
-  int empty_stop_timer = 0;
-  int stops_sent = 0;
-  int stops_in_linking = 0;
-  int empty_stops_sent = 0;
-  int flight_slot;
-  int flight_addr;
+  // Store stand-in: descriptors, closes and the read port
+  typedef struct {
+    int op;
+    int frame;
+    int addr;
+    int due;
+  } store_read_t;
 
-  function automatic ps_rsp_t store_read(int op, int slot, int addr);
+  int          slot_frame           [ SLOTS];
+  int          closed_frames = 0;
+  int          close_timer = 0;
+  bit          link_done            [NF + 4];
+  store_read_t store_flight         [     $];
+  int          stop_timer = 0;
+  int          stop_waiting = -1;
+  int          empty_stop_timer = 0;
+  int          stops_sent = 0;
+  int          empty_stops_sent = 0;
+
+  // Answer from the frame the slot held when the read was accepted
+  function automatic ps_rsp_t store_read(int op, int f, int addr);
     ps_rsp_t rsp;
-    int f, bx, by, best, nxt;
+    int bx, by, best, nxt;
     rsp = ps_rsp_t'({$bits(ps_rsp_t) {1'b1}});
-    f   = slot_frame[slot];
     if (op == PS_HEAD) begin
       bx   = addr & 127;
       by   = addr >> 7;
@@ -754,7 +959,7 @@ module apv_tracks_tb
       end
       rsp.head.nonempty = best >= 0;
       if (best >= 0) rsp.head.index = PART_W'(best);
-    end else if (op == PS_REC) begin
+    end else begin
       if (addr >= fr_count[f]) begin
         fail($sformatf("record read of index %0d beyond count %0d", addr, fr_count[f]));
       end else begin
@@ -770,8 +975,6 @@ module apv_tracks_tb
         rsp.rec.fallback = fr_fb[f][addr];
         rsp.rec.next = PART_W'(nxt);
       end
-    end else begin
-      rsp.linked = ps_linked[slot][addr];
     end
     return rsp;
   endfunction
@@ -784,7 +987,7 @@ module apv_tracks_tb
       stop_valid   <= 1'b0;
       stop_frame   <= '0;
       stop_empty   <= 1'b0;
-      flight_op = -1;
+      store_flight.delete();
       stop_waiting = -1;
       empty_stop_timer = (stop_mode != 0) ? rand_range(1, 20) : 0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -797,38 +1000,34 @@ module apv_tracks_tb
       desc[0].link   <= fr_link[0];
       close_timer   = first_close;
       closed_frames = 0;
-      for (int s = 0; s < SLOTS; s++) begin
-        for (int i = 0; i < MAXP; i++) ps_linked[s][i] = 1'b0;
-      end
     end else begin
       cycle++;
 
-      // Respond two cycles after acceptance
-      ps_rsp_valid <= flight_op >= 0;
-      if (flight_op >= 0) ps_rsp <= store_read(flight_op, flight_slot, flight_addr);
-      flight_op = -1;
+      // Answer each read PS_READ_LATENCY cycles after acceptance, in order
+      ps_rsp_valid <= 1'b0;
+      if (store_flight.size() > 0 && store_flight[0].due <= cycle + 1) begin
+        store_read_t r;
+        r = store_flight.pop_front();
+        ps_rsp_valid <= 1'b1;
+        ps_rsp <= store_read(r.op, r.frame, r.addr);
+      end
       if (ps_req_valid && ps_req_ready) begin
-        int f;
-        f = slot_frame[ps_req.slot];
+        store_read_t r;
         if (desc[ps_req.slot].state != SLOT_CLOSED) begin
-          fail($sformatf("store access to slot %0d that is not closed", ps_req.slot));
+          fail($sformatf("store read of slot %0d that is not closed", ps_req.slot));
         end
         if (ctx.empty_k1 && ps_req.slot == ctx.slot_k1) begin
-          fail($sformatf("store access to slot %0d, which holds no frame of this epoch", ps_req.slot
-               ));
+          fail($sformatf("store read of slot %0d, which holds no frame of this run", ps_req.slot));
         end
-        if (ps_req.op == PS_SET) begin
-          if (int'(ps_req.addr) >= fr_count[f]) fail("linked bit set beyond the count");
-          else ps_linked[ps_req.slot][ps_req.addr] = 1'b1;
-        end else begin
-          flight_op   = int'(ps_req.op);
-          flight_slot = int'(ps_req.slot);
-          flight_addr = int'(ps_req.addr);
-        end
+        r.op = int'(ps_req.op);
+        r.frame = slot_frame[ps_req.slot];
+        r.addr = int'(ps_req.addr);
+        r.due = cycle + int'(PS_READ_LATENCY);
+        store_flight.push_back(r);
       end
       ps_req_ready <= chance(store_ready_pct);
 
-      // Send the stop of an epoch after the close of its last frame
+      // Send the stop of a run after the close of its last frame
       stop_valid   <= 1'b0;
       stop_empty   <= 1'b0;
       if (stop_waiting >= 0) begin
@@ -838,13 +1037,12 @@ module apv_tracks_tb
           stop_valid <= 1'b1;
           stop_frame <= FRAME_W'(stop_waiting);
           stops_sent++;
-          if (dut.phase != apv_tracks_pkg::PHASE_NONE) stops_in_linking++;
           stop_waiting = -1;
           if (stop_mode == 2) close_timer = rand_range(0, 3);
           if (chance(50)) empty_stop_timer = rand_range(1, 30);
         end
       end else if (empty_stop_timer > 0) begin
-        // An epoch that stored no frame ends with an empty stop, which changes nothing
+        // A run that stored no frame ends with an empty stop, which changes nothing
         empty_stop_timer--;
         if (empty_stop_timer == 0) begin
           stop_valid <= 1'b1;
@@ -854,11 +1052,11 @@ module apv_tracks_tb
         end
       end
 
-      // Close frames, in normal mode only once the linking three back has ended
+      // Close frames, in normal mode only once linking f-3 has ended
       close_valid <= 1'b0;
       if (close_timer > 0) close_timer--;
-      if (closed_frames < NF && close_timer == 0 && stop_waiting < 0 &&
-          (deadline_mode || closed_frames < 3 || eob_seen[closed_frames-3])) begin
+      if (closed_frames < nframes && close_timer == 0 && stop_waiting < 0 &&
+          (deadline_mode || closed_frames < 3 || link_done[closed_frames-3])) begin
         int f, s;
         f = closed_frames;
         s = f % SLOTS;
@@ -876,7 +1074,7 @@ module apv_tracks_tb
         end
 
         // Reopen the next slot for the following frame
-        if (f + 1 < NF) begin
+        if (f + 1 < nframes) begin
           int s1;
           s1 = (f + 1) % SLOTS;
           desc[s1].state  <= SLOT_FILLING;
@@ -886,7 +1084,6 @@ module apv_tracks_tb
           desc[s1].count  <= '0;
           desc[s1].link   <= fr_link[f+1];
           slot_frame[s1] = f + 1;
-          for (int i = 0; i < MAXP; i++) ps_linked[s1][i] = 1'b0;
         end
       end
     end
@@ -898,9 +1095,12 @@ module apv_tracks_tb
   longint as_key   [MAXP];
   int     as_rank  [  MT];
   bit as_holds[MT], as_pend2[MT], as_pend3[MT];
-  int          clear_timer = 0;
-  bit          lk_valid;
-  lookup_req_t lk_req;
+  int clear_timer = 0;
+  typedef struct {
+    lookup_req_t req;
+    int          due;
+  } lookup_flight_t;
+  lookup_flight_t lookup_flight[$];
 
   task automatic apply_claim(claim_t c);
     int t, p, r;
@@ -939,9 +1139,11 @@ module apv_tracks_tb
       clear_done <= 1'b1;
       lookup_ready <= 1'b0;
       lookup_rsp_valid <= 1'b0;
-      lk_valid = 0;
+      held_count <= '0;
+      lookup_flight.delete();
       clear_timer = 0;
     end else begin
+      int held;
       if (clear_valid) begin
         clear_timer = int'(clear_count) / 4 + 2;
         clear_done <= 1'b0;
@@ -953,14 +1155,20 @@ module apv_tracks_tb
         end
       end
 
-      // Answer look-ups two cycles after acceptance
-      lookup_rsp_valid <= lk_valid;
-      if (lk_valid) begin
+      // Answer look-ups LOOKUP_LATENCY cycles after acceptance
+      lookup_rsp_valid <= 1'b0;
+      if (lookup_flight.size() > 0 && lookup_flight[0].due <= cycle + 1) begin
         lookup_rsp_t rsp;
+        lookup_flight_t l;
         int i;
+        l   = lookup_flight.pop_front();
         rsp = lookup_rsp_t'({$bits(lookup_rsp_t) {1'b1}});
-        i   = int'(lk_req.index);
-        if (lk_req.kind == LOOKUP_STATE) begin
+        i   = int'(l.req.index);
+        if (debug_k == int'(ctx.frame_k)) begin
+          $display("debug cycle %0d lookup kind %0d index %0d holds %0d pend %0d%0d", cycle,
+                   l.req.kind, i, as_holds[i], as_pend2[i], as_pend3[i]);
+        end
+        if (l.req.kind == LOOKUP_STATE) begin
           if (i >= MT) fail("state look-up beyond the track table");
           else begin
             rsp.state.rank  = RANK_W'(as_rank[i]);
@@ -971,16 +1179,24 @@ module apv_tracks_tb
         end else begin
           if (i >= MAXP) fail("holder look-up beyond the frame");
           else begin
-            rsp.claim.valid = as_valid[i];
+            rsp.claim.valid  = as_valid[i];
             rsp.claim.holder = TRK_W'(as_holder[i]);
-            rsp.claim.key = KEY_W'(as_key[i]);
+            rsp.claim.key    = key_t'(KEY_W'(as_key[i]));
           end
         end
+        lookup_rsp_valid <= 1'b1;
         lookup_rsp <= rsp;
       end
-      lk_valid = lookup_valid && lookup_ready;
-      lk_req   = lookup;
+      if (lookup_valid && lookup_ready) begin
+        lookup_flight_t l;
+        l.req = lookup;
+        l.due = cycle + int'(LOOKUP_LATENCY);
+        lookup_flight.push_back(l);
+      end
       lookup_ready <= chance(80);
+      held = 0;
+      for (int i = 0; i < MAXP; i++) held += int'(as_valid[i]);
+      held_count <= COUNT_W'(held);
     end
   end
 
@@ -990,102 +1206,75 @@ module apv_tracks_tb
     int   due;
   } pending_t;
 
-  pending_t pending        [$];
-  birth_t   births         [$];
-  int       claims_out = 0;
+  pending_t pending[$];
+  int jobs_established = 0;
+  int jobs_one_point = 0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_ready <= 1'b0;
-      birth_valid <= 1'b0;
       claim_applied <= 1'b0;
       search_idle <= 1'b1;
       pending.delete();
-      births.delete();
     end else begin
       claim_applied <= 1'b0;
       if (search_abort) begin
         pending.delete();
-        births.delete();
-        birth_valid <= 1'b0;
       end else begin
         if (job_valid && job_ready) begin
           pending_t p;
           p.job = job;
           p.due = cycle + rand_range(3, 40);
           pending.push_back(p);
+          if (job.kind == JOB_ONE_POINT) jobs_one_point++;
+          else jobs_established++;
         end
 
         // Finish at most one due job per cycle
         for (int i = 0; i < pending.size(); i++) begin
           if (pending[i].due <= cycle) begin
-            job_t j;
+            job_t   j;
+            claim_t c;
+            int n, p[4], f1, f2, n1, n2;
+            longint kk[4];
             j = pending[i].job;
             pending.delete(i);
-            if (j.kind == JOB_TRACK) begin
-              claim_t c;
-              int n, p[4];
-              longint kk[4];
-              // Honour the empty frames of an ended epoch as the search unit does
-              if (ctx.empty_k1) fail("track job for an empty frame k+1");
-              ranked_list(
-                  slot_frame[ctx.slot_k1], ctx.empty_k1 ? 0 : fr_count[slot_frame[ctx.slot_k1]],
-                  slot_frame[ctx.slot_k2], ctx.empty_k2 ? 0 : fr_count[slot_frame[ctx.slot_k2]],
-                  longint'(j.px), longint'(j.py), longint'(j.vx), longint'(j.vy),
-                  longint'(ctx.r1_sq), longint'(ctx.r2_sq), int'(ctx.max_cand), n, p, kk);
-              c = '0;
-              c.track = j.track;
-              c.round = j.round;
-              c.rank = j.rank;
-              c.has_cand = int'(j.rank) < n;
-              if (c.has_cand) begin
-                c.particle = PART_W'(p[j.rank]);
-                c.key = KEY_W'(kk[j.rank]);
-              end
-              apply_claim(c);
-              claim_applied <= 1'b1;
+            if (ctx.empty_k1) fail("search job for an empty frame k+1");
+            f1 = slot_frame[ctx.slot_k1];
+            f2 = slot_frame[ctx.slot_k2];
+            n1 = ctx.empty_k1 ? 0 : fr_count[f1];
+            n2 = ctx.empty_k2 ? 0 : fr_count[f2];
+            if (j.kind == JOB_ONE_POINT) begin
+              if (j.vx != 0 || j.vy != 0) fail("one-point job with a velocity");
+              one_point_list(f1, n1, f2, n2, longint'(j.px), longint'(j.py), longint'(ctx.rb_sq),
+                             longint'(ctx.r2_sq), int'(ctx.max_cand), n, p, kk);
             end else begin
-              birth_t b;
-              int o, fk;
-              fk = slot_frame[ctx.slot_k];
-              o = nearest_orphan(
-                fk,
-                slot_frame[ctx.slot_k2],
-                ctx.empty_k2 ? 0 : fr_count[slot_frame[ctx.slot_k2]],
-                longint'(j.px),
-                longint'(j.py),
-                longint'(ctx.rb_sq),
-                longint'(ctx.r2_sq),
-                1
-              );
-              b = '0;
-              b.tag = j.tag;
-              b.found = o >= 0;
-              if (o >= 0) begin
-                b.orphan = PART_W'(o);
-                b.ox = POS_W'(fr_x[fk][o]);
-                b.oy = POS_W'(fr_y[fk][o]);
-                b.amp = AMP_W'(fr_amp[fk][o]);
-                b.sat = fr_sat[fk][o];
-                b.fallback = fr_fb[fk][o];
-              end
-              births.push_back(b);
+              established_list(f1, n1, f2, n2, longint'(j.px), longint'(j.py), longint'(j.vx),
+                               longint'(j.vy), longint'(ctx.r1_sq), longint'(ctx.r2_sq),
+                               int'(ctx.max_cand), n, p, kk);
             end
+            c = '0;
+            c.track = j.track;
+            c.round = j.round;
+            c.rank = j.rank;
+            c.has_cand = int'(j.rank) < n;
+            if (c.has_cand) begin
+              c.particle = PART_W'(p[j.rank]);
+              c.key = key_t'(KEY_W'(kk[j.rank]));
+            end
+            if (debug_k == int'(ctx.frame_k)) begin
+              $display(
+                  "debug cycle %0d claim track %0d round %0d rank %0d has %0d part %0d key %0d",
+                  cycle, c.track, c.round, c.rank, c.has_cand, c.particle, c.key);
+            end
+            apply_claim(c);
+            claim_applied <= 1'b1;
             break;
           end
         end
-
-        // Hand birth results back one at a time
-        if (birth_valid && birth_ready) begin
-          void'(births.pop_front());
-        end
-        birth_valid <= births.size() > 0;
-        if (births.size() > 0) begin
-          birth <= births[0];
-        end
       end
       job_ready   <= chance(85) && pending.size() < 8;
-      search_idle <= pending.size() == 0 && births.size() == 0 && !(job_valid && job_ready);
+      search_idle <= pending.size() == 0 && !(job_valid && job_ready);
     end
   end
 
@@ -1093,27 +1282,27 @@ module apv_tracks_tb
   logic [63:0] first_beat;
   bit          have_first = 0;
   int          got_batches = 0;
-  int n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0, n_stop = 0;
+  int n_trk = 0, n_new = 0, n_end = 0, n_late = 0, n_eob_late = 0, n_stop = 0, n_skipped = 0;
+  int n_link_drops = 0, n_late_drops = 0;
   int batch_trk = 0, batch_new = 0, batch_end = 0;
   int            batch_phase = 0;
-  int            frame_trk       [NF + 2];
-  int            frame_new       [NF + 2];
-  int            frame_drops     [NF + 2];
   bit   [MT-1:0] live_ids_valid;
-  int            live_ids        [    MT];
+  int            live_ids        [MT];
   bit            prev_valid = 0;
   logic [  64:0] prev_beat;
-  int stat_born = 0, stat_ended = 0, stat_late = 0, stat_unlinked = 0, stat_drop_late = 0;
-  int stat_table = 0, stat_batches = 0, rejobs = 0;
-  int cycles_claim = 0, cycles_sweep = 0, cycles_walk = 0;
-  int run_cycles = 0, run_claim = 0, run_sweep = 0, run_walk = 0;
-  bit closing;
+  int stat_born = 0, stat_ended = 0, stat_late = 0, stat_link = 0, stat_drop_late = 0;
+  int stat_table = 0, stat_batches = 0, stat_lost = 0;
+  int run_cycles = 0, run_search = 0, run_coast = 0, run_update = 0;
 
-  // Sequencer states that close a batch
-  localparam int SEQ_STATE_ACCOUNT = 8;
-  localparam int SEQ_STATE_EOB = 9;
-  localparam int SEQ_STATE_STOP = 11;
-  int late_link_drops = 0;
+  // Sequencer states that the linking time counts
+  localparam int SEQ_IDLE = 0;
+  localparam int SEQ_FIRST = 1;
+  localparam int SEQ_CLEAR = 2;
+  localparam int SEQ_CLEAR_WAIT = 3;
+  localparam int SEQ_ROUND = 4;
+  localparam int SEQ_COAST = 8;
+  localparam int SEQ_WALK = 9;
+  localparam int SEQ_FINISH = 13;
 
   // Check the ID bookkeeping of one record
   task automatic check_ids(int kind, int id);
@@ -1142,12 +1331,12 @@ module apv_tracks_tb
     frame = int'(record[119:96]);
     id    = int'(record[95:64]);
 
-    // Order inside a batch: END lost, TRK and NEW, END late, EOB
+    // Order inside a batch: END lost and late, TRK and NEW, END late of a cut walk, END stop, EOB
     case (kind)
       3: begin
         if (flags == 1 && batch_phase > 0) fail("END lost after the walk records");
         if (flags == 2 && batch_phase > 2) fail("END late after an END stop");
-        if (flags == 2) batch_phase = 2;
+        if (flags == 2 && batch_phase > 0) batch_phase = 2;
         if (flags == 3) batch_phase = 3;
         if (flags == 3) n_stop++;
         if (flags == 2) n_late++;
@@ -1155,16 +1344,14 @@ module apv_tracks_tb
         batch_end++;
       end
       1, 2: begin
-        if (batch_phase > 1) fail("walk record after a late END");
+        if (batch_phase > 1) fail("walk record after the END records of the walk");
         batch_phase = 1;
         if (kind == 1) begin
           n_trk++;
           batch_trk++;
-          if (frame < NF + 2) frame_trk[frame]++;
         end else begin
           n_new++;
           batch_new++;
-          if (frame < NF + 2) frame_new[frame]++;
         end
       end
       4: ;
@@ -1174,15 +1361,15 @@ module apv_tracks_tb
 
     actual.push_back(record);
 
-    // Check the batch counts at EOB
+    // Check the batch at its EOB
     if (kind == 4) begin
-      int trk, nw, en, stored, link_drops, fk;
+      int trk, nw, en, stored, link_drops, k;
+      bit is_first;
       trk = int'(record[63:48]);
       nw = int'(record[47:32]);
       en = int'(record[31:16]);
       stored = int'(record[15:0]);
       link_drops = int'(record[79:64]);
-      fk = frame - 1;
       if (trk != batch_trk || nw != batch_new || en != batch_end) begin
         fail($sformatf(
              "EOB counts %0d %0d %0d, batch had %0d %0d %0d",
@@ -1194,34 +1381,45 @@ module apv_tracks_tb
              batch_end
              ));
       end
-      if (stored != seen_count(frame - 1, frame)) fail("EOB particle count");
-      if (fk >= 0 && fk < NF) begin
-        frame_drops[fk] += link_drops;
-        if (flags[0]) late_link_drops += link_drops;
-        if (frame_trk[fk] + frame_new[fk] + frame_drops[fk] != fr_count[fk]) begin
-          fail($sformatf(
-               "frame %0d: %0d TRK + %0d NEW + %0d drops != %0d stored",
-               fk,
-               frame_trk[fk],
-               frame_new[fk],
-               frame_drops[fk],
-               fr_count[fk]
-               ));
-        end
+      if (stored != trk + nw + link_drops) begin
+        fail($sformatf(
+             "frame %0d: %0d stored, %0d TRK + %0d NEW + %0d link drops",
+             frame,
+             stored,
+             trk,
+             nw,
+             link_drops
+             ));
       end
-      if (flags[0]) n_eob_late++;
-      if (flags[1]) n_skipped++;
-      if (flags[1] && !flags[0]) fail($sformatf("batch %0d skipped but not late", fk));
-      if (fk != got_batches)
-        fail($sformatf("batch %0d arrived where batch %0d was due", fk, got_batches));
-      if (deadline_mode == 0 && flags[1:0] != 0) fail("late batch in normal mode");
-      if (flags[2] != (fk == epoch_end(fk)))
-        fail($sformatf("batch %0d stop flag %0d", fk, flags[2]));
-      check_batch(fk, flags);
+      if (due_k.size() == 0) begin
+        fail($sformatf("batch of frame %0d was not due", frame));
+      end else begin
+        is_first = due_first.pop_front();
+        k = due_k.pop_front();
+        if (frame != (is_first ? k : k + 1)) begin
+          fail($sformatf(
+               "batch of frame %0d arrived where frame %0d was due", frame, is_first ? k : k + 1));
+        end
+        if (!is_first && flags[2] != (k == run_end(k)))
+          fail($sformatf("batch of frame %0d stop flag %0d", frame, flags[2]));
+        if (is_first && flags[2]) fail("first-frame batch with the stop bit");
+        if (deadline_mode == 0 && flags[1:0] != 0) fail("late batch in normal mode");
+        if (flags[1] && !flags[0])
+          fail($sformatf("batch of frame %0d skipped but not late", frame));
+        if (flags[3] && (stored != 0 || record[95:80] != 0))
+          fail("counts-lost batch reports counts");
+        if (is_first && batch_end != 0) fail("first-frame batch ends tracks");
+        if (is_first) first_batches++;
+        n_link_drops += link_drops;
+        if (flags[0]) n_eob_late++;
+        if (flags[1]) n_skipped++;
+        if (flags[3]) lost_batches++;
+        check_batch(is_first, k, flags);
+        if (!is_first) link_done[k] = 1;
+        $display("batch of frame %0d%s: TRK %0d NEW %0d END %0d link drops %0d flags %0d", frame,
+                 is_first ? " (first)" : "", trk, nw, en, link_drops, flags);
+      end
       actual.delete();
-      if (fk >= 0 && fk < NF) eob_seen[fk] = 1;
-      $display("batch %0d: TRK %0d NEW %0d END %0d link drops %0d flags %0d", fk, trk, nw, en,
-               link_drops, flags);
       got_batches++;
       batch_trk   = 0;
       batch_new   = 0;
@@ -1235,7 +1433,10 @@ module apv_tracks_tb
       rec_tready <= 1'b0;
       prev_valid = 0;
       have_first = 0;
+      run_cycles = 0;
     end else begin
+      int state;
+
       // Beats must hold under back-pressure
       if (prev_valid && !rec_tvalid) fail("record valid dropped before it was taken");
       if (prev_valid && {rec_tlast, rec_tdata} !== prev_beat)
@@ -1253,13 +1454,14 @@ module apv_tracks_tb
           have_first = 0;
         end
       end
+
       // Hold the host off while several frames close, once two batches have arrived
       if (stall_frames > 0 && stall_left < 0 && got_batches >= 2) begin
-        stall_left = stall_frames;
+        stall_left  = stall_frames;
         stall_until = closed_frames + stall_frames;
         $display("host stall from cycle %0d until frame %0d closes", cycle, stall_until - 1);
       end
-      if (stall_left > 0 && (closed_frames >= stall_until || closed_frames >= NF)) begin
+      if (stall_left > 0 && (closed_frames >= stall_until || closed_frames >= nframes)) begin
         stall_left = 0;
         $display("host stall ends at cycle %0d", cycle);
       end
@@ -1273,119 +1475,106 @@ module apv_tracks_tb
       stat_born += int'(stat.born);
       stat_ended += int'(stat.ended);
       stat_late += int'(stat.late);
-      stat_unlinked += int'(stat.drop_unlinked);
+      stat_link += int'(stat.drop_unlinked);
       stat_drop_late += int'(stat.drop_late);
       stat_table += int'(stat.drop_table);
       stat_batches += int'(stat.batch_done);
-      rejobs += int'(dut.u_commit.o_rejob);
-      case (dut.phase)
-        apv_tracks_pkg::PHASE_CLAIM: cycles_claim++;
-        apv_tracks_pkg::PHASE_SWEEP: cycles_sweep++;
-        apv_tracks_pkg::PHASE_WALK: cycles_walk++;
-        default: ;
-      endcase
+      stat_lost += int'(stat.acct_lost);
+      if (dut.u_sweep.scan_pop && dut.u_sweep.force_end) forced_seen++;
 
-      // Time each linking from the phase it is in, and compare at its EOB. The engine keeps
-      // its phase while the stop pass runs and the batch closes, and those cycles count only
-      // in the total.
-      closing = int'(dut.u_seq.state_r) inside {SEQ_STATE_ACCOUNT, SEQ_STATE_EOB, SEQ_STATE_STOP};
-      if (dut.phase == apv_tracks_pkg::PHASE_NONE) begin
-        {run_cycles, run_claim, run_sweep, run_walk} = '0;
-      end else begin
-        run_cycles++;
-        run_claim += int'(dut.phase == apv_tracks_pkg::PHASE_CLAIM && !closing);
-        run_sweep += int'(dut.phase == apv_tracks_pkg::PHASE_SWEEP && !closing);
-        run_walk += int'(dut.phase == apv_tracks_pkg::PHASE_WALK && !closing);
-      end
+      // Time each linking by its phases and compare at its EOB
+      state = int'(dut.u_seq.state_r);
       if (link_perf_valid) begin
         perf_queue.push_back(link_perf);
-        if (!dut.eob_push) fail("linking time without an EOB entering the output FIFO");
         if (int'(link_perf.cycles) != run_cycles) begin
           fail($sformatf("linking took %0d cycles, reported %0d", run_cycles, link_perf.cycles));
         end
-        if (longint'(link_perf.search) + longint'(link_perf.coast) + longint'(link_perf.update)
-            > longint'(link_perf.cycles)) begin
-          fail("linking phase cycles add up to more than the linking");
-        end
-        if (!dut.u_seq.late_r && (int'(link_perf.search) != run_claim ||
-            int'(link_perf.coast) != run_sweep || int'(link_perf.update) != run_walk)) begin
+        if (int'(link_perf.search) != run_search || int'(link_perf.coast) != run_coast ||
+            int'(link_perf.update) != run_update) begin
           fail($sformatf(
                "phase cycles %0d %0d %0d, reported %0d %0d %0d",
-               run_claim,
-               run_sweep,
-               run_walk,
+               run_search,
+               run_coast,
+               run_update,
                link_perf.search,
                link_perf.coast,
                link_perf.update
                ));
         end
       end
-      if (dut.eob_push && !link_perf_valid)
-        fail("EOB entered the output FIFO without a linking time");
+      if (state == SEQ_IDLE) begin
+        if (dut.u_seq.may_first || dut.u_seq.may_start) begin
+          {run_cycles, run_search, run_coast, run_update} = '0;
+          run_cycles = 1;
+        end
+      end else if (state != SEQ_FINISH) begin
+        run_cycles++;
+        if (state inside {SEQ_CLEAR, SEQ_CLEAR_WAIT, SEQ_ROUND}) run_search++;
+        if (state == SEQ_COAST) run_coast++;
+        if (state inside {SEQ_FIRST, SEQ_WALK}) run_update++;
+      end
     end
   end
 
   // Start the model and the checks afresh
   task automatic prepare_pass();
-    for (int f = 0; f < NF + 2; f++) begin
-      for (int i = 0; i < MAXP; i++) m_linked[f][i] = 0;
-    end
-    for (int f = 0; f < NF; f++) begin
-      frame_trk[f] = 0;
-      frame_new[f] = 0;
-      frame_drops[f] = 0;
-      eob_seen[f] = 0;
-    end
+    for (int f = 0; f < NF + 4; f++) link_done[f] = 0;
     for (int t = 0; t < MT; t++) begin
       m_valid[t] = 0;
       m_gen[t]   = 0;
     end
     m_free.delete();
     m_hwm = 0;
+    m_table_drops = 0;
     expected.delete();
     actual.delete();
     live_ids_valid = '0;
     got_batches = 0;
-    {n_trk, n_new, n_end, n_late, n_eob_late, n_stop} = '0;
+    {n_trk, n_new, n_end, n_late, n_eob_late, n_stop, n_skipped} = '0;
+    {n_link_drops, n_late_drops, lost_batches, first_batches} = '0;
     {batch_trk, batch_new, batch_end, batch_phase} = '0;
-    {stat_born, stat_ended, stat_late, stat_unlinked, stat_drop_late, stat_table, stat_batches} = '0;
-    late_link_drops = 0;
+    {stat_born, stat_ended, stat_late, stat_link, stat_drop_late, stat_table} = '0;
+    {stat_batches, stat_lost} = '0;
     perf_queue.delete();
     perf_checked = 0;
+    plan_batches();
   endtask
 
   initial begin
-    int drops_total;
     int batches_due;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("deadline=%d", deadline_mode)) deadline_mode = 0;
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101 + 17);
     host_ready_pct = deadline_mode ? rand_range(5, 60) : rand_range(30, 100);
     store_ready_pct = rand_range(50, 100);
-    if ($value$plusargs("host=%d", host_ready_pct)) store_ready_pct = host_ready_pct;
     if (!$value$plusargs("particles=%d", particles)) particles = rand_range(20, MAXP - 6);
+    if (!$value$plusargs("frames=%d", nframes)) nframes = 18;
+    if (nframes > NF) nframes = NF;
+    if (!$value$plusargs("gap_low=%d", gap_low)) gap_low = 0;
+    if (!$value$plusargs("gap_high=%d", gap_high)) gap_high = 2;
     close_period = rand_range(40, 600);
-    first_close  = rand_range(0, 30);
+    if ($value$plusargs("period=%d", close_period));
+    first_close = rand_range(0, 30);
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if ($value$plusargs("debug_k=%d", debug_k));
     if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
     if (!$value$plusargs("stall=%d", stall_frames)) stall_frames = 0;
     $display(
-        "apv_tracks_tb seed %0d, deadline mode %0d, stop mode %0d, %0d particles, host ready %0d%%",
-        seed, deadline_mode, stop_mode, particles, host_ready_pct);
+        "apv_tracks_tb seed %0d, deadline mode %0d, stop mode %0d, %0d particles, %0d frames, gap %0d to %0d, host ready %0d%%",
+        seed, deadline_mode, stop_mode, particles, nframes, gap_low, gap_high, host_ready_pct);
     make_scene();
 
-    // Epochs of one, two and many frames, and a stop after the last frame
+    // Runs of one, two and many frames, and a stop after the last frame
     for (int f = 0; f < NF; f++) stop_after[f] = 0;
     if (stop_mode != 0) begin
       stop_after[0] = 1;
       stop_after[2] = 1;
-      stop_after[rand_range(6, NF-3)] = 1;
-      stop_after[NF-1] = 1;
-      $write("epochs end after frames");
-      for (int f = 0; f < NF; f++) if (stop_after[f]) $write(" %0d", f);
+      stop_after[rand_range(6, nframes-3)] = 1;
+      stop_after[nframes-1] = 1;
+      $write("runs end after frames");
+      for (int f = 0; f < nframes; f++) if (stop_after[f]) $write(" %0d", f);
       $display("");
     end
-    batches_due = (stop_mode != 0) ? NF : NF - 2;
 
     // Run part of the scene and reset in mid-traffic
     if (reset_at > 0) begin
@@ -1393,14 +1582,15 @@ module apv_tracks_tb
       repeat (5) @(posedge i_clk);
       i_rst_n <= 1'b1;
       while (cycle < reset_at) @(posedge i_clk);
-      $display("reset in mid-traffic at cycle %0d after %0d batches, phase %0d", cycle,
-               got_batches, dut.phase);
+      $display("reset in mid-traffic at cycle %0d after %0d batches, sequencer state %0d", cycle,
+               got_batches, dut.u_seq.state_r);
       i_rst_n <= 1'b0;
       repeat (2) @(posedge i_clk);
     end
 
     // Run the whole scene from reset
     prepare_pass();
+    batches_due = due_k.size();
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
     while (got_batches < batches_due && cycle < CYCLE_LIMIT) @(posedge i_clk);
@@ -1408,51 +1598,65 @@ module apv_tracks_tb
     if (got_batches != batches_due)
       fail($sformatf("%0d of %0d batches arrived", got_batches, batches_due));
     if (stop_mode != 0) begin
-      $display("stops: %0d sent, %0d while a linking ran, %0d empty, %0d END stop records",
-               stops_sent, stops_in_linking, empty_stops_sent, n_stop);
+      $display("stops: %0d sent, %0d empty, %0d END stop records", stops_sent, empty_stops_sent,
+               n_stop);
       if (live_tracks != 0) fail($sformatf("%0d live tracks after the final stop", live_tracks));
     end
     if (actual.size() != 0) fail($sformatf("%0d records after the last EOB", actual.size()));
 
     // A long stall must skip linkings that start far behind the latest close
     if (stall_frames > 0) begin
-      $display("stall: %0d skipped batches, linking started up to %0d frames behind", n_skipped,
-               max_behind);
+      $display("stall: %0d skipped batches, %0d with counts lost, linking up to %0d frames behind",
+               n_skipped, lost_batches, max_behind);
       if (n_skipped == 0) fail("the host stall skipped no linking");
-      if (max_behind < stall_frames - 2)
-        fail($sformatf("the host stall left linking only %0d frames behind", max_behind));
+      if (stall_frames > 34 && lost_batches == 0) fail("the host stall lost no counts");
+    end
+
+    // The slot rule must have ended coasting tracks when the case asks for it
+    if ($test$plusargs("expect_forced") && forced_seen == 0) begin
+      fail("no coasting track was ended to make room for a particle");
     end
 
     // Compare the event pulses with the records
-    drops_total = 0;
-    for (int f = 0; f < NF; f++) drops_total += frame_drops[f];
     if (stat_born != n_new) fail($sformatf("born pulses %0d, NEW records %0d", stat_born, n_new));
     if (stat_ended != n_end)
       fail($sformatf("ended pulses %0d, END records %0d", stat_ended, n_end));
     if (stat_late != n_late)
       fail($sformatf("late pulses %0d, late END records %0d", stat_late, n_late));
-    if (stat_unlinked != drops_total - late_link_drops || stat_drop_late != late_link_drops) begin
+    if (stat_link != n_link_drops || stat_table + stat_drop_late != stat_link ||
+        (!deadline_mode && stat_table != m_table_drops)) begin
       fail($sformatf(
-           "drop pulses %0d unlinked and %0d late, EOB link drops %0d of which %0d late",
-           stat_unlinked,
+           "drop pulses %0d link, %0d table, %0d late, EOB link drops %0d, model table drops %0d",
+           stat_link,
+           stat_table,
            stat_drop_late,
-           drops_total,
-           late_link_drops
+           n_link_drops,
+           m_table_drops
            ));
     end
+    if (stat_lost != lost_batches) fail("counts-lost pulses differ from flagged EOB records");
     if (stat_batches != got_batches) fail("batch done pulses differ from EOB records");
     if (perf_checked != got_batches) fail("linking times differ from EOB records");
     if (int'(live_tracks) != $countones(live_ids_valid)) begin
       fail($sformatf(
            "live tracks %0d, records leave %0d live", live_tracks, $countones(live_ids_valid)));
     end
+    begin
+      int model_one_point;
+      model_one_point = 0;
+      for (int t = 0; t < MT; t++) model_one_point += int'(m_op[t] && m_valid[t]);
+      if (int'(dut.one_point_r) != model_one_point)
+        fail($sformatf("%0d one-point tracks, the model has %0d", dut.one_point_r, model_one_point
+             ));
+    end
     $display(
-        "summary: %0d batches, TRK %0d NEW %0d END %0d (late %0d), late batches %0d, refused births %0d, repeated queries %0d, cycles %0d",
-        got_batches, n_trk, n_new, n_end, n_late, n_eob_late, stat_table, rejobs, cycle);
-    $display("late batches matched: %0d cut in the claim or coast pass, %0d cut in the walk",
-             late_cut_sweep, late_cut_walk);
-    $display("phase cycles: claim rounds %0d, coast and late passes %0d, walk %0d", cycles_claim,
-             cycles_sweep, cycles_walk);
+        "summary: %0d batches (%0d first-frame), TRK %0d NEW %0d END %0d (late %0d), late batches %0d, table drops %0d, forced ends %0d, cycles %0d",
+        got_batches, first_batches, n_trk, n_new, n_end, n_late, n_eob_late, m_table_drops,
+        forced_seen, cycle);
+    $display(
+        "searches: %0d established, %0d one-point; late batches matched: %0d cut in the rounds (%0d after the first search), %0d first-frame and %0d linking walks cut, %0d given up",
+        jobs_established, jobs_one_point, late_cuts, late_mid_round, walk_cuts, linking_walk_cuts,
+        given_up);
     if (errors == 0) $display("PASS apv_tracks_tb seed %0d", seed);
     else $display("FAIL apv_tracks_tb seed %0d, %0d errors", seed, errors);
     $finish;
