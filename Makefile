@@ -25,6 +25,12 @@ SIM_DIR := $(BUILD)/sim
 SIM_BIN := $(SIM_DIR)/V$(TB_TOP)
 ELAB_DIR := $(BUILD)/elab
 
+# The same testbench with the RAM wrappers on the SRAM macro models
+SRAM_MODELS := $(sort $(wildcard dv/sram/*.sv))
+MACRO_BUILD := $(BUILD)/macros
+MACRO_SIM_DIR := $(MACRO_BUILD)/sim
+MACRO_SIM_BIN := $(MACRO_SIM_DIR)/V$(TB_TOP)
+
 VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module $(TOP) dv/lint/verilator.vlt
 SLANG_FLAGS := -q --top $(TOP) --error-limit=0 -f dv/lint/slang.f -Werror
 SIM_FLAGS := --binary --timing --assert \
@@ -38,7 +44,8 @@ SIM_FLAGS := --binary --timing --assert \
 UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
 UNIT_TESTS ?= $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MAKEFILES))
 
-.PHONY: all help check lint lint-verilator lint-slang elab sim test model-test unit-tests cases clean
+.PHONY: all help check lint lint-verilator lint-slang elab sim sim-macros test model-test unit-tests \
+	cases cases-macros clean
 
 all: lint sim
 
@@ -47,8 +54,10 @@ help:
 	@echo "  lint        check, then Verilator -Wall and slang on $(FILELIST)"
 	@echo "  elab        Yosys read_slang of the full-size design, latch, loop and driver checks"
 	@echo "  sim         build the Verilator testbench into $(SIM_DIR)"
-	@echo "  test        sim, model unit tests, unit testbenches and every case of dv/tests/cases"
+	@echo "  sim-macros  build it with APV_SRAM_MACROS and the macro models into $(MACRO_SIM_DIR)"
+	@echo "  test        model unit tests, unit testbenches and every case through both builds"
 	@echo "  cases       only the cases, CASES=\"name ...\" to pick some"
+	@echo "  cases-macros  the cases on the macro models"
 	@echo "  model-test  only the Python model unit tests"
 	@echo "  unit-tests  only the unit testbenches ($(UNIT_TESTS))"
 	@echo "  check       fail when a file under rtl/ is missing from $(FILELIST)"
@@ -128,12 +137,24 @@ $(SIM_BIN): $(FILELIST) $(RTL_FILES) $(TB_FILES) $(TB_CLASSES) Makefile
 	@echo "sim: verilator build of $(TB_TOP)"
 	$(VERILATOR) $(SIM_FLAGS) -f $(FILELIST) $(TB_FILES)
 
+sim-macros: $(MACRO_SIM_BIN)
+
+$(MACRO_SIM_BIN): $(FILELIST) $(RTL_FILES) $(SRAM_MODELS) $(TB_FILES) $(TB_CLASSES) Makefile
+	@test -n "$(SRAM_MODELS)" || { echo "sim-macros: no macro models in dv/sram"; exit 1; }
+	@mkdir -p $(MACRO_SIM_DIR)
+	@echo "sim-macros: verilator build of $(TB_TOP) on the SRAM macro models"
+	$(VERILATOR) $(filter-out -Mdir $(SIM_DIR),$(SIM_FLAGS)) -Mdir $(MACRO_SIM_DIR) \
+	  -DAPV_SRAM_MACROS $(SRAM_MODELS) -f $(FILELIST) $(TB_FILES)
+
 # Tests
-test: sim
+test: sim sim-macros
 	@status=0; \
 	$(MAKE) --no-print-directory model-test || status=1; \
 	$(MAKE) --no-print-directory unit-tests || status=1; \
+	echo "test: cases on the behavioural RAM models"; \
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
+	echo "test: cases on the SRAM macro models"; \
+	$(PYTHON) dv/run_tests.py --build $(MACRO_BUILD) --jobs $(JOBS) || status=1; \
 	exit $$status
 
 model-test:
@@ -148,6 +169,9 @@ unit-tests:
 
 cases: sim
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(CASES)
+
+cases-macros: sim-macros
+	$(PYTHON) dv/run_tests.py --build $(MACRO_BUILD) --jobs $(JOBS) $(CASES)
 
 clean:
 	rm -rf $(BUILD)
@@ -171,3 +195,9 @@ include syn/synth.mk
 
 # Code coverage, make coverage
 -include dv/coverage/coverage.mk
+
+# Gate-level simulation, outside CI
+-include dv/gls/gls.mk
+
+# Layout in the OpenROAD flow, outside CI
+-include syn/pnr/pnr.mk
