@@ -10,11 +10,15 @@ import apv_records as rec
 
 BIN_SHIFT = 9
 FRAME_MASK = (1 << 24) - 1
-KEY_NO_MATCH = 65536
+KEY_NO_MATCH = 1 << 20
+KEY_ONE_POINT = 1 << 21
+NEAR_LIMIT = 8
 AGE_LIMIT = 4095
 VELOCITY_LIMIT = 1023
 GENERATION_COUNT = 256
 ROUNDS = 3
+RADIUS_LIMIT = 0x17
+RB_LIMIT = 0x24
 
 
 def float_factor(raw):
@@ -32,8 +36,13 @@ def radius_squared(raw):
     return base << shift if shift >= 0 else base >> -shift
 
 
-def corrected_radius(raw, max_exponent, replacement):
-    return replacement if float_factor(raw)[1] > max_exponent else raw & 0x7F
+def corrected_radius(raw):
+    return RADIUS_LIMIT if float_factor(raw)[1] > 2 else raw & 0x7F
+
+
+def corrected_rb(raw):
+    mantissa, exponent = float_factor(raw)
+    return RB_LIMIT if exponent > 4 or (exponent == 4 and mantissa > 4) else raw & 0x7F
 
 
 @dataclass
@@ -47,14 +56,11 @@ class LinkSettings:
     @classmethod
     def from_fields(cls, link):
         # Apply the register corrections again, they leave legal values unchanged
-        r1 = corrected_radius(int(link["r1"]), 2, 0x17)
-        r2 = corrected_radius(int(link["r2"]), 2, 0x17)
-        rb = corrected_radius(int(link["rb"]), 4, 0x27)
         max_cand = min(max(int(link["max_cand"]) & 7, 1), 4)
         return cls(
-            r1_sq=radius_squared(r1),
-            r2_sq=radius_squared(r2),
-            rb_sq=radius_squared(rb),
+            r1_sq=radius_squared(corrected_radius(int(link["r1"]))),
+            r2_sq=radius_squared(corrected_radius(int(link["r2"]))),
+            rb_sq=radius_squared(corrected_rb(int(link["rb"]))),
             max_cand=max_cand,
             gap=int(link["gap"]) & 3,
         )
@@ -65,7 +71,7 @@ def saturate(value, limit):
 
 
 class StoredFrame:
-    """Particles of one frame as the store holds them, plus their linked bits."""
+    """Particles of one frame as the store holds them."""
 
     def __init__(self, number, width, height, particles, detect_drops=0):
         table = np.asarray(particles, dtype=np.int64).reshape(-1, 5)
@@ -81,7 +87,6 @@ class StoredFrame:
             for sat, fallback in zip(table[:, 3].tolist(), table[:, 4].tolist())
         ]
         self.count = len(self.x)
-        self.linked = [False] * self.count
         self.bins_x = -(-self.width // 16)
         self.bins_y = -(-self.height // 16)
 
@@ -145,20 +150,37 @@ class Track:
     age: int = 0
     gap: int = 0
     generation: int = 0
+    one_point: bool = False
     valid: bool = False
 
 
-class LinkModel:
-    """Track table and the three phases of one linking."""
+def shuffled_order(seed):
+    shuffle = random.Random(seed).shuffle
 
-    def __init__(self, max_tracks=8192, claim_order_seed=None):
+    def order(claims):
+        shuffle(claims)
+        return claims
+
+    return order
+
+
+class LinkModel:
+    """Track table, the update-only pass of a run's first frame, and the phases of one linking.
+
+    claim_order, when given, reorders the claims of each round (a list of slots) before they are
+    applied; claim_order_seed shuffles them. The outcome must not depend on it.
+    """
+
+    def __init__(self, max_tracks=8192, claim_order_seed=None, claim_order=None):
         self.max_tracks = max_tracks
         self.tracks = [Track() for _ in range(max_tracks)]
         self.free = []
         self.high_water = 0
-        self.claim_shuffle = random.Random(claim_order_seed) if claim_order_seed is not None else None
+        if claim_order is None and claim_order_seed is not None:
+            claim_order = shuffled_order(claim_order_seed)
+        self.claim_order = claim_order
         self.batches = []
-        self.stats = {"born": 0, "ended": 0, "drop_link": 0, "drop_table": 0}
+        self.stats = {"born": 0, "ended": 0, "drop_link": 0, "drop_table": 0, "acct_lost": 0}
 
     def track_id(self, slot):
         return rec.make_id(self.tracks[slot].generation, slot)
@@ -183,8 +205,15 @@ class LinkModel:
         self.tracks[slot].valid = False
         self.free.append(slot)
 
+    # Searches
+
     def ranked_candidates(self, slot, frame1, frame2, settings):
         track = self.tracks[slot]
+        if track.one_point:
+            return self.one_point_candidates(track, frame1, frame2, settings)
+        return self.established_candidates(track, frame1, frame2, settings)
+
+    def established_candidates(self, track, frame1, frame2, settings):
         q1x = track.x + track.vx
         q1y = track.y + track.vy
 
@@ -203,6 +232,27 @@ class LinkModel:
         ranked.sort()
         return ranked
 
+    def one_point_candidates(self, track, frame1, frame2, settings):
+        # Take the 8 nearest frame k+1 particles within rb, nearest first
+        near = sorted(frame1.within(track.x, track.y, settings.rb_sq))[:NEAR_LIMIT]
+
+        # Keep the first max_cand whose straight continuation lands within r2 in frame k+2
+        ranked = []
+        for _, index in near:
+            cx, cy = frame1.x[index], frame1.y[index]
+            miss = frame2.nearest(2 * cx - track.x, 2 * cy - track.y, settings.r2_sq)
+            if miss is None:
+                continue
+            ranked.append((KEY_ONE_POINT + miss, index))
+            if len(ranked) == settings.max_cand:
+                break
+
+        # Rank them by the continuation miss
+        ranked.sort()
+        return ranked
+
+    # Claim rounds
+
     def claim_rounds(self, slots, lists):
         holder = {}
         held = {}
@@ -215,8 +265,11 @@ class LinkModel:
                 if rank < len(lists[slot]):
                     last_rank[slot] = rank
                     claims.append(slot)
-            if self.claim_shuffle is not None:
-                self.claim_shuffle.shuffle(claims)
+
+            # Claim for established tracks first, as the search does
+            claims.sort(key=lambda slot: (lists[slot][0][0] >= KEY_ONE_POINT, slot))
+            if self.claim_order is not None:
+                claims = list(self.claim_order(claims))
 
             # Apply claims, the lower (key, slot) keeps the particle
             retry = set()
@@ -236,36 +289,43 @@ class LinkModel:
             pending = sorted(retry)
         return held
 
-    def link(self, frame0, frame1, frame2, settings, stop=False):
-        frame_k = frame0.number
-        frame_k1 = frame1.number
-        records = []
-        counts = {"trk": 0, "new": 0, "end": 0, "coast": 0, "refused": 0}
+    # Passes
 
-        # Search and claim rounds
-        slots = self.live_slots()
-        lists = {slot: self.ranked_candidates(slot, frame1, frame2, settings) for slot in slots}
-        held = self.claim_rounds(slots, lists)
+    def coast_and_end(self, slots, held, unheld, frame1, settings, records, counts):
+        """End or coast every track that holds nothing, in slot order."""
+        ends = [slot for slot in slots if slot not in held and self.ends_lost(slot, settings)]
+        free = self.max_tracks - len(slots)
 
-        # Coast or end every track that holds nothing
+        # End just enough coasting tracks that every unheld particle finds a slot
+        forced = max(unheld - free - len(ends), 0)
         for slot in slots:
             if slot in held:
                 continue
             track = self.tracks[slot]
-            if track.gap < settings.gap:
+            ending = self.ends_lost(slot, settings)
+            if not ending and forced:
+                forced -= 1
+                counts["forced"] += 1
+                ending = True
+            if ending:
+                records.append(
+                    rec.encode_end(frame1.number, self.track_id(slot), track.x, track.y, track.age, rec.END_LOST)
+                )
+                counts["end"] += 1
+                self.release(slot)
+            else:
                 track.x, track.y = frame1.clamp(track.x + track.vx, track.y + track.vy)
                 track.gap += 1
                 track.age = min(track.age + 1, AGE_LIMIT)
                 counts["coast"] += 1
-            else:
-                records.append(
-                    rec.encode_end(frame_k1, self.track_id(slot), track.x, track.y, track.age, rec.END_LOST)
-                )
-                counts["end"] += 1
-                self.release(slot)
-        holders = {particle: slot for slot, particle in held.items()}
 
-        # Update held tracks and try births in frame k+1 walk order
+    def ends_lost(self, slot, settings):
+        track = self.tracks[slot]
+        return track.one_point or track.gap >= settings.gap
+
+    def update(self, frame1, held, records, counts):
+        """Update held tracks and start one-point tracks in frame k+1 walk order."""
+        holders = {particle: slot for slot, particle in held.items()}
         for index in frame1.walk_order():
             cx, cy = frame1.x[index], frame1.y[index]
             slot = holders.get(index)
@@ -276,55 +336,36 @@ class LinkModel:
                 track.x, track.y = cx, cy
                 track.gap = 0
                 track.age = min(track.age + 1, AGE_LIMIT)
+                track.one_point = False
                 records.append(
                     rec.encode_trk(
-                        frame_k1, self.track_id(slot), cx, cy, frame1.amp[index], track.age, frame1.flags[index]
+                        frame1.number, self.track_id(slot), cx, cy, frame1.amp[index], track.age, frame1.flags[index]
                     )
                 )
-                frame1.linked[index] = True
                 counts["trk"] += 1
                 continue
 
-            orphan = self.birth_search(index, frame0, frame1, frame2, settings)
-            if orphan is None:
-                continue
             slot = self.allocate()
             if slot is None:
                 counts["refused"] += 1
                 continue
             track = self.tracks[slot]
-            ox, oy = frame0.x[orphan], frame0.y[orphan]
             track.x, track.y = cx, cy
-            track.vx = saturate(cx - ox, VELOCITY_LIMIT)
-            track.vy = saturate(cy - oy, VELOCITY_LIMIT)
-            track.age = 1
+            track.vx = track.vy = 0
+            track.age = 0
             track.gap = 0
-            track_id = self.track_id(slot)
-            records.append(rec.encode_new(frame_k, track_id, ox, oy, frame0.amp[orphan], frame0.flags[orphan]))
-            records.append(rec.encode_trk(frame_k1, track_id, cx, cy, frame1.amp[index], 1, frame1.flags[index]))
-            frame0.linked[orphan] = True
-            frame1.linked[index] = True
+            track.one_point = True
+            records.append(
+                rec.encode_new(frame1.number, self.track_id(slot), cx, cy, frame1.amp[index], frame1.flags[index])
+            )
             counts["new"] += 1
-            counts["trk"] += 1
 
-        # End every track when the run stops after this linking
-        eob_flags = 0
-        if stop:
-            for slot in self.live_slots():
-                track = self.tracks[slot]
-                records.append(
-                    rec.encode_end(frame_k1, self.track_id(slot), track.x, track.y, track.age, rec.END_STOP)
-                )
-                counts["end"] += 1
-                self.release(slot)
-            eob_flags |= rec.EOB_STOP
-
-        # Close the batch
-        link_drops = frame0.linked.count(False)
+    def close_batch(self, frame1, records, counts, flags, first, live_at_start):
+        link_drops = counts["refused"]
         records.append(
             rec.encode_eob(
-                frame_k1,
-                eob_flags,
+                frame1.number,
+                flags,
                 frame1.detect_drops,
                 link_drops,
                 counts["trk"],
@@ -339,26 +380,61 @@ class LinkModel:
         self.stats["drop_table"] += counts["refused"]
         self.batches.append(
             {
-                "k": frame_k,
+                "k": frame1.number - 1,
+                "frame": frame1.number,
+                "first": first,
                 "records": len(records),
                 "link_drops": link_drops,
+                "live_at_start": live_at_start,
                 "live_tracks": len(self.live_slots()),
-                "stop": stop,
+                "stop": bool(flags & rec.EOB_STOP),
                 **counts,
             }
         )
         return records
 
-    def birth_search(self, index, frame0, frame1, frame2, settings):
-        cx, cy = frame1.x[index], frame1.y[index]
-        for _, orphan in sorted(frame0.within(cx, cy, settings.rb_sq)):
-            if frame0.linked[orphan]:
-                continue
-            px = 2 * cx - frame0.x[orphan]
-            py = 2 * cy - frame0.y[orphan]
-            if frame2.nearest(px, py, settings.r2_sq) is not None:
-                return orphan
-        return None
+    @staticmethod
+    def new_counts():
+        return {"trk": 0, "new": 0, "end": 0, "coast": 0, "forced": 0, "refused": 0}
+
+    def start_run(self, frame):
+        """Update-only pass of a run's first frame, with its own batch."""
+        records = []
+        counts = self.new_counts()
+        live_at_start = len(self.live_slots())
+        self.update(frame, {}, records, counts)
+        return self.close_batch(frame, records, counts, 0, True, live_at_start)
+
+    def link(self, frame1, frame2, settings, stop=False):
+        """Linking k on frames k+1 and k+2; stop makes it the last linking of a run."""
+        records = []
+        counts = self.new_counts()
+        slots = self.live_slots()
+
+        # Search and claim rounds, which the last linking of a run skips
+        held = {}
+        if not stop:
+            lists = {slot: self.ranked_candidates(slot, frame1, frame2, settings) for slot in slots}
+            held = self.claim_rounds(slots, lists)
+
+        # Coast and end, then update
+        unheld = 0 if stop else frame1.count - len(held)
+        self.coast_and_end(slots, held, unheld, frame1, settings, records, counts)
+        if not stop:
+            self.update(frame1, held, records, counts)
+
+        # End every track when the run stops after this linking
+        flags = 0
+        if stop:
+            for slot in self.live_slots():
+                track = self.tracks[slot]
+                records.append(
+                    rec.encode_end(frame1.number, self.track_id(slot), track.x, track.y, track.age, rec.END_STOP)
+                )
+                counts["end"] += 1
+                self.release(slot)
+            flags |= rec.EOB_STOP
+        return self.close_batch(frame1, records, counts, flags, False, len(slots))
 
 
 def _frame_store(frame):
@@ -383,12 +459,13 @@ def split_runs(frames):
 
 
 def run_linking(frames, max_tracks=8192, model=None):
-    """Return the records of every linking k for which frame k+2 exists, in order.
+    """Return the records of every batch that the frames close, in order.
 
-    A run that ends in a stop is linked to its last frame with empty frames
-    standing in for frames k+1 and k+2, and its last batch ends every track.
-    Deadlines and skipped linkings depend on cycle timing and are not modelled,
-    so no record ever carries the late or skipped flag.
+    Each run opens with the update-only pass of its first frame and then has linking k for every
+    frame k+2 that exists. A run that ends in a stop is linked to its last frame L with empty frames
+    standing in for L+1 and L+2, and linking L ends every track. Deadlines and skipped linkings
+    depend on cycle timing and are not modelled, so no record carries the late, skipped or
+    counts-lost flag.
     """
     if model is None:
         model = LinkModel(max_tracks)
@@ -401,7 +478,7 @@ def run_linking(frames, max_tracks=8192, model=None):
             if stores[position].number != expected:
                 raise ValueError(f"frame {stores[position].number} follows frame {stores[position - 1].number}")
 
-        # Extend a stopped run with empty stand-in frames
+        # Extend a stopped run with empty stand-in frames that use the LINK copy of frame L
         real = len(stores)
         if run["stop"]:
             for _ in range(2):
@@ -409,10 +486,10 @@ def run_linking(frames, max_tracks=8192, model=None):
                 settings.append(settings[real - 1])
         last_k = real - 1 if run["stop"] else real - 3
 
+        records.extend(model.start_run(stores[0]))
         for position in range(last_k + 1):
             records.extend(
                 model.link(
-                    stores[position],
                     stores[position + 1],
                     stores[position + 2],
                     settings[position + 2],

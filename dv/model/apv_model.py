@@ -112,7 +112,7 @@ def main():
     progress(
         f"linking: {len(model.batches)} batches, {len(records)} records, "
         f"born {model.stats['born']}, ended {model.stats['ended']}, "
-        f"unlinked {model.stats['drop_link']} ({time.monotonic() - started:.1f} s)"
+        f"link drops {model.stats['drop_link']} ({time.monotonic() - started:.1f} s)"
     )
 
     # Keep the intermediate results for debugging

@@ -18,6 +18,8 @@ END_REASONS = {END_LOST: "lost", END_LATE: "late", END_STOP: "stop"}
 EOB_LATE = 1
 EOB_SKIPPED = 2
 EOB_STOP = 4
+EOB_COUNTS_LOST = 8
+EOB_FLAGS = ((EOB_LATE, "late"), (EOB_SKIPPED, "skipped"), (EOB_STOP, "stop"), (EOB_COUNTS_LOST, "counts_lost"))
 
 FLAG_FALLBACK = 1
 FLAG_SATURATED = 2
@@ -151,10 +153,10 @@ def _position(value):
 def _flag_text(record):
     names = []
     if record.rtype == REC_EOB:
-        for bit, name in ((EOB_LATE, "late"), (EOB_SKIPPED, "skipped"), (EOB_STOP, "stop")):
+        for bit, name in EOB_FLAGS:
             if record.flags & bit:
                 names.append(name)
-        unknown = record.flags & ~(EOB_LATE | EOB_SKIPPED | EOB_STOP)
+        unknown = record.flags & ~(EOB_LATE | EOB_SKIPPED | EOB_STOP | EOB_COUNTS_LOST)
     else:
         for bit, name in ((FLAG_FALLBACK, "fallback"), (FLAG_SATURATED, "sat")):
             if record.flags & bit:

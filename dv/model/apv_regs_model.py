@@ -28,10 +28,19 @@ ADDRESS = {
     "STAT_LATE": 0x64,
     "STAT_INPUT_ERR": 0x68,
     "STAT_DROP_LATE": 0x6C,
+    "LINK_CYCLES": 0x70,
+    "LINK_SEARCH": 0x74,
+    "LINK_COAST": 0x78,
+    "LINK_UPDATE": 0x7C,
+    "LINK_TRACKS": 0x80,
+    "LINK_MAX": 0x84,
+    "STAT_ACCT_LOST": 0x88,
 }
 REGISTER_AT = {address: name for name, address in ADDRESS.items()}
 
-ID_VALUE = 0x41505601
+ID_VALUE = 0x41505610
+IRQ_BITS = 0x1F
+RB_LIMIT = 0x24
 
 # Shadowed fields as (register, lsb, width)
 FIELDS = {
@@ -131,8 +140,10 @@ def correct(name, value, max_width=1280, max_height=1024):
         return min(max(value, 1), 4)
     if name in ("r1", "r2") and fp_parts(value)[1] > 2:
         return 0x17
-    if name == "rb" and fp_parts(value)[1] > 4:
-        return 0x27
+    if name == "rb":
+        mantissa, exponent = fp_parts(value)
+        if exponent > 4 or (exponent == 4 and mantissa > 4):
+            return RB_LIMIT
     return value
 
 
@@ -171,7 +182,7 @@ class RegisterFile:
                     field = (merged >> lsb) & ((1 << width) - 1)
                     self.shadow[name] = correct(name, field, self.max_width, self.max_height)
         elif register == "IRQ_ENABLE":
-            self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & 15
+            self.irq_enable = ((self.irq_enable & ~mask) | (data & mask)) & IRQ_BITS
         return 0
 
     def read(self, address):

@@ -72,11 +72,23 @@ def test_register_corrections():
     registers.write(0x1C, 7)
     assert registers.shadow["max_cand"] == 4
     registers.write(0x18, (0x28 << 16) | (0x1F << 8) | 0x18)
-    assert registers.read(0x18) == (0x27 << 16) | (0x17 << 8) | 0x17
-    registers.write(0x18, (0x27 << 16) | (0x78 << 8) | 0x17)
-    assert registers.read(0x18) == (0x27 << 16) | (0x78 << 8) | 0x17
+    assert registers.read(0x18) == (0x24 << 16) | (0x17 << 8) | 0x17
+    registers.write(0x18, (0x25 << 16) | (0x78 << 8) | 0x17)
+    assert registers.read(0x18) == (0x24 << 16) | (0x78 << 8) | 0x17
+    registers.write(0x18, (0x24 << 16) | (0x78 << 8) | 0x17)
+    assert registers.read(0x18) == (0x24 << 16) | (0x78 << 8) | 0x17
+    registers.write(0x18, (0x23 << 16) | (0x0A << 8) | 0x14)
+    assert registers.read(0x18) == (0x23 << 16) | (0x0A << 8) | 0x14
     assert registers.write(0x30, 1) == 2 and registers.read(0x30) == 0
-    assert registers.read(0x00) == 0x41505601
+    assert registers.write(0x88, 1) == 0 and registers.read(0x88) == 0
+    assert registers.write(0x8C, 1) == 2
+    assert registers.read(0x00) == 0x41505610
+
+
+def test_irq_enable_bits():
+    registers = regs.RegisterFile()
+    registers.write(0x24, 0xFFFFFFFF)
+    assert registers.read(0x24) == 0x1F
 
 
 def test_register_strobes():
