@@ -4,14 +4,22 @@
 import argparse
 import concurrent.futures
 import json
+import operator
 import os
+import re
 import shutil
 import subprocess
 import sys
 import time
 from pathlib import Path
 
+import yaml
+
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import apv_records as rec  # noqa: E402
+
 CASES_DIR = ROOT / "dv" / "tests" / "cases"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 SCENE = ROOT / "dv" / "scene" / "apv_scene.py"
@@ -29,10 +37,12 @@ STAT_REGISTERS = (
     (0x60, "STAT_DROP_TABLE"),
     (0x64, "STAT_LATE"),
     (0x6C, "STAT_DROP_LATE"),
+    (0x88, "STAT_ACCT_LOST"),
 )
 KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cycles", "drain",
          "reset_beat", "reset_record", "poll", "compare", "batches", "first_cycle",
-         "host_stall_record", "host_stall_cycles", "check_peaks")
+         "host_stall_record", "host_stall_cycles", "check_peaks", "expect_acct_lost",
+         "expect_late_recovery")
 COMPARE_MODES = ("exact", "accounting")
 TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS")
 
@@ -134,12 +144,103 @@ def write_stat_expectations(model_dir, case_dir, timing_free=False, numbering_fr
         "STAT_DROP_TABLE": stats["drop_table"],
         "STAT_LATE": 0,
         "STAT_DROP_LATE": 0,
+        "STAT_ACCT_LOST": stats.get("acct_lost", 0),
     }
     if numbering_free:
         path.write_text("# frame numbers depend on timing, so no counter is compared with the model\n")
         return
     registers = [(addr, name) for addr, name in STAT_REGISTERS if not timing_free or name in TIMING_FREE]
     path.write_text("".join(f"{addr:02x} {values[name]} {name}\n" for addr, name in registers))
+
+
+RECORD_TYPES = {"TRK": rec.REC_TRK, "NEW": rec.REC_NEW, "END": rec.REC_END, "EOB": rec.REC_EOB}
+END_REASONS = {"lost": rec.END_LOST, "late": rec.END_LATE, "stop": rec.END_STOP}
+EOB_BITS = {"late": rec.EOB_LATE, "skipped": rec.EOB_SKIPPED, "stop": rec.EOB_STOP, "counts_lost": rec.EOB_COUNTS_LOST}
+EOB_FIELDS = ("trk", "new", "end", "stored", "link_drops", "detect_drops", "live")
+COMPARISON = re.compile(r"^\s*(==|>=|<=|>|<|!=)?\s*(-?\d+)\s*$")
+OPERATORS = {"==": operator.eq, ">=": operator.ge, "<=": operator.le, ">": operator.gt, "<": operator.lt,
+             "!=": operator.ne}
+
+
+def satisfies(value, wanted):
+    match = COMPARISON.match(str(wanted))
+    if not match:
+        raise ValueError(f"expectation value {wanted!r} unparsed")
+    return OPERATORS[match.group(1) or "=="](value, int(match.group(2)))
+
+
+def decoded_records(path):
+    """Records of a stream, each with the live track count after it."""
+    records = []
+    live = set()
+    for beat0, beat1 in rec.read_records(path):
+        record = rec.decode(beat0, beat1)
+        if record.rtype == rec.REC_NEW:
+            live.add(record.track_id)
+        elif record.rtype == rec.REC_END:
+            live.discard(record.track_id)
+        record.live = len(live)
+        records.append(record)
+    return records
+
+
+def record_matches(record, item, tracks):
+    if record.rtype != RECORD_TYPES[item["record"]]:
+        return False
+    if "frame" in item and record.frame != int(item["frame"]):
+        return False
+    if "track" in item and item["track"] in tracks and record.track_id != tracks[item["track"]]:
+        return False
+    return True
+
+
+def record_holds(record, item):
+    """Whether a selected record has every field the expectation names."""
+    if "at" in item:
+        reach = float(item.get("within", 0.5))
+        if abs(record.x / 32 - float(item["at"][0])) > reach or abs(record.y / 32 - float(item["at"][1])) > reach:
+            return False
+    if "reason" in item and record.flags != END_REASONS[item["reason"]]:
+        return False
+    if "age" in item and not satisfies(record.age, item["age"]):
+        return False
+    if "slot" in item and not satisfies(record.slot, item["slot"]):
+        return False
+    for name, bit in EOB_BITS.items():
+        if name in item and bool(record.flags & bit) != bool(item[name]):
+            return False
+    return all(satisfies(getattr(record, field), item[field]) for field in EOB_FIELDS if field in item)
+
+
+def check_expectations(case_file, records_path):
+    """The records a case is written to produce, from its expect list; returns the first one missing."""
+    items = yaml.safe_load(case_file.read_text()).get("expect", [])
+    if not items:
+        return None
+    records = decoded_records(records_path)
+    tracks = {}
+    for number, item in enumerate(items, 1):
+        if item.get("record") not in RECORD_TYPES:
+            return f"expectation {number} names no record type: {item}"
+        selected = [record for record in records if record_matches(record, item, tracks)]
+        if item.get("every"):
+            if not selected:
+                return f"expectation {number} selects no record: {item}"
+            failing = [record for record in selected if not record_holds(record, item)]
+            if failing:
+                return f"expectation {number} {item} fails on {rec.format_record(failing[0])}"
+            continue
+        found = [record for record in selected if record_holds(record, item)]
+        if "count" in item:
+            if not satisfies(len(found), item["count"]):
+                return f"expectation {number} {item} holds for {len(found)} records, expected {item['count']}"
+            if not found:
+                continue
+        if not found:
+            return f"expectation {number} {item} holds for no record"
+        if "track" in item:
+            tracks.setdefault(item["track"], found[0].track_id)
+    return None
 
 
 def run_case(name, build, sim, timeout):
@@ -184,6 +285,17 @@ def run_case(name, build, sim, timeout):
     except (KeyError, ValueError, IndexError) as error:
         return outcome(False, f"model.json has no usable counts: {error!r}")
 
+    # Check that the scene produces the records it was written for
+    exact = knobs.get("compare", "exact") == "exact"
+    case_file = CASES_DIR / f"{name}.yaml"
+    if exact:
+        try:
+            missing = check_expectations(case_file, model_dir / "expected.txt")
+        except (KeyError, ValueError, TypeError) as error:
+            return outcome(False, f"expectations unreadable: {error!r}")
+        if missing:
+            return outcome(False, f"model records miss the scene's intent, {missing}")
+
     # Simulate with the knobs of the scene
     if not sim.exists():
         return outcome(False, f"testbench binary {sim} not built")
@@ -195,7 +307,13 @@ def run_case(name, build, sim, timeout):
     error = run_step(command, log, timeout, case_dir)
     lines = last_lines(log, 200)
     if not error and any(line.startswith(f"PASS {name}") for line in lines):
-        return outcome(True, "")
+        if exact:
+            return outcome(True, "")
+        try:
+            missing = check_expectations(case_file, case_dir / "actual.txt")
+        except (KeyError, ValueError, TypeError, OSError) as error:
+            return outcome(False, f"expectations not checked on the records: {error!r}")
+        return outcome(not missing, f"RTL records miss the scene's intent, {missing}" if missing else "")
     for line in lines:
         if line.startswith(f"FAIL {name}"):
             return outcome(False, line.partition(": ")[2] or line)

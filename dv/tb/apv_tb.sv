@@ -182,26 +182,64 @@ module apv_tb;
     if (compared > 0) note($sformatf("counters: %0d STAT counters match", compared));
   endtask
 
-  // Compare the track counters with the records, when the records depend on timing
+  // Compare the track and drop counters with the records, when the records depend on timing
   task automatic check_record_counters();
-    bit [7:0] addr[4] = '{8'h4C, 8'h50, 8'h64, 8'h48};
-    string name[4] = '{"STAT_BORN", "STAT_ENDED", "STAT_LATE", "STAT_TRACKS"};
-    int expected[4];
+    bit [7:0] addr[6] = '{8'h4C, 8'h50, 8'h64, 8'h48, 8'h88, 8'h5C};
+    string name[6] = '{"STAT_BORN", "STAT_ENDED", "STAT_LATE", "STAT_TRACKS", "STAT_ACCT_LOST", "STAT_DROP_LINK"};
+    longint expected[6];
     bit [31:0] actual;
+    bit [31:0] table_drops;
+    bit [31:0] late_drops;
     bit [1:0] resp;
+    int compared;
     int mismatches;
 
-    expected = '{scoreboard.accounting.born, scoreboard.accounting.ended,
-                 scoreboard.accounting.ended_late, scoreboard.accounting.live.size()};
-    foreach (addr[i]) begin
+    expected = '{scoreboard.accounting.born, scoreboard.accounting.ended, scoreboard.accounting.ended_late,
+                 scoreboard.accounting.live.size(), scoreboard.accounting.lost_batches,
+                 scoreboard.accounting.link_drop_total};
+
+    // Link drops of a batch with lost counts are not in its EOB, so the sum only holds without one
+    compared = (scoreboard.accounting.lost_batches == 0) ? 6 : 5;
+    for (int i = 0; i < compared; i++) begin
       axil.read(addr[i], actual, resp);
-      if (actual != 32'(expected[i])) begin
+      if (64'(actual) != expected[i]) begin
         $display("%s (0x%02h) reads %0d, the records give %0d", name[i], addr[i], actual, expected[i]);
         mismatches++;
       end
     end
-    if (mismatches > 0) fail($sformatf("%0d track counters differ from the records", mismatches));
-    note("counters: STAT_BORN, STAT_ENDED, STAT_LATE and STAT_TRACKS match the records");
+    axil.read(8'h5C, actual, resp);
+    axil.read(8'h60, table_drops, resp);
+    axil.read(8'h6C, late_drops, resp);
+    if (actual != table_drops + late_drops) begin
+      $display("STAT_DROP_LINK reads %0d, but STAT_DROP_TABLE %0d plus STAT_DROP_LATE %0d", actual,
+               table_drops, late_drops);
+      mismatches++;
+    end
+    if (mismatches > 0) fail($sformatf("%0d counters differ from the records", mismatches));
+    note($sformatf("counters: %0d track and drop counters match the records", compared + 1));
+  endtask
+
+  // A batch whose frame counts were lost is flagged in the EOB, in STAT_ACCT_LOST and in the interrupt
+  task automatic check_accounting_lost();
+    bit [31:0] lost;
+    bit [31:0] status;
+    bit [31:0] enable;
+    bit [1:0] resp;
+
+    if (scoreboard.accounting.lost_batches == 0) begin
+      fail("no EOB had the counts-lost bit, so linking never fell 32 frames behind");
+    end
+    axil.read(8'h88, lost, resp);
+    axil.read(8'h20, status, resp);
+    axil.read(8'h24, enable, resp);
+    if (lost != 32'(scoreboard.accounting.lost_batches)) begin
+      fail($sformatf("STAT_ACCT_LOST reads %0d, %0d EOB records had the counts-lost bit", lost,
+                     scoreboard.accounting.lost_batches));
+    end
+    if (!status[4]) fail($sformatf("IRQ_STATUS reads 0x%08h, accounting lost (bit 4) is clear", status));
+    if (enable[4] && !irq) fail("accounting lost is enabled and set, but o_irq is low");
+    note($sformatf("accounting lost: %0d batches flagged, STAT_ACCT_LOST %0d, IRQ_STATUS 0x%08h, o_irq %0d",
+                   scoreboard.accounting.lost_batches, lost, status, irq));
   endtask
 
   // Run one case
@@ -229,6 +267,8 @@ module apv_tb;
     int reason_fd;
     bit comparable;
     int check_peaks;
+    int expect_acct_lost;
+    int expect_late_recovery;
 
     // Read the knobs
     if (!$value$plusargs("case_dir=%s", case_dir)) begin
@@ -260,6 +300,8 @@ module apv_tb;
     if (!$value$plusargs("host_stall_record=%d", host_stall_record)) host_stall_record = 0;
     if (!$value$plusargs("host_stall_cycles=%d", host_stall_cycles)) host_stall_cycles = 0;
     if (!$value$plusargs("check_peaks=%d", check_peaks)) check_peaks = 1;
+    if (!$value$plusargs("expect_acct_lost=%d", expect_acct_lost)) expect_acct_lost = 0;
+    if (!$value$plusargs("expect_late_recovery=%d", expect_late_recovery)) expect_late_recovery = 0;
     if (!$value$plusargs("dump_records=%s", dump_path)) dump_path = "";
     if ($test$plusargs("trace")) begin
       $dumpfile("apv_tb.fst");
@@ -345,6 +387,8 @@ module apv_tb;
     repeat (drain) @(posedge clk);
     check_counters({case_dir, "/stat_expected.txt"}, comparable);
     if (!scoreboard.exact && comparable) check_record_counters();
+    if (expect_acct_lost != 0) check_accounting_lost();
+    if (expect_late_recovery > 0) scoreboard.accounting.check_recovery(expect_late_recovery);
 
     scoreboard.close();
     $display("PASS %s: %0d records, %0d beats, %0d register reads, %0d resets, %0d cycles",

@@ -2,11 +2,14 @@
 
 class apv_tb_accounting;
 
-  localparam int PHASE_LOST = 0;
-  localparam int PHASE_POINTS = 1;
-  localparam int PHASE_LATE = 2;
-  localparam int PHASE_STOP = 3;
+  localparam int PHASE_ENDS = 0;
+  localparam int PHASE_GIVEN_UP = 1;
+  localparam int PHASE_POINTS = 2;
+  localparam int PHASE_CUT = 3;
+  localparam int PHASE_STOP = 4;
   localparam int SATURATED = 65535;
+  localparam int AGE_LIMIT = 4095;
+  localparam int GAP_LIMIT = 3;
 
   // Batch under way
   int batch_records;
@@ -14,37 +17,43 @@ class apv_tb_accounting;
   int batch_new;
   int batch_end;
   int batch_late_end;
+  int batch_stop_end;
+  int batch_cut_end;
+  int batch_given_up_end;
   int phase;
   int last_end_slot;
-  bit new_open;
-  bit [31:0] new_id;
-  bit [23:0] trk_frames[$];
-  bit [23:0] new_frames[$];
-  bit [23:0] lost_frames[$];
-  bit trk_points[string];
-  bit new_points[string];
+  bit [23:0] record_frames[$];
+  bit points[string];
   bit outcome[bit [31:0]];
 
-  // Tracks alive after the records so far
+  // Tracks alive after the records so far, with what their records say about them
   bit live[bit [31:0]];
+  int live_age[bit [31:0]];
+  int live_gap[bit [31:0]];
+  bit live_one_point[bit [31:0]];
 
-  // Per-frame counts, by frame number
-  int trk_count[int];
-  int new_count[int];
-  int stored[int];
-  int detection_drops[int];
-  int link_drops[int];
+  // Peaks the model detected, by frame number
   int peaks[int];
+
+  // Every batch so far, in order
+  int batch_frame[$];
+  bit batch_late[$];
+  bit batch_skipped[$];
+  int batch_trk_count[$];
 
   // Totals
   int batches;
   int first_batch_frame;
   int last_batch_frame;
+  bit last_was_stop;
   int frames_checked;
   int peaks_checked;
+  int stop_batches;
+  int lost_batches;
   int born;
   int ended;
   int ended_late;
+  longint link_drop_total;
 
   function new();
     clear();
@@ -53,19 +62,25 @@ class apv_tb_accounting;
   function void clear();
     end_batch();
     live.delete();
-    trk_count.delete();
-    new_count.delete();
-    stored.delete();
-    detection_drops.delete();
-    link_drops.delete();
+    live_age.delete();
+    live_gap.delete();
+    live_one_point.delete();
     peaks.delete();
+    batch_frame.delete();
+    batch_late.delete();
+    batch_skipped.delete();
+    batch_trk_count.delete();
     batches = 0;
     last_batch_frame = -1;
+    last_was_stop = 1'b0;
     frames_checked = 0;
     peaks_checked = 0;
+    stop_batches = 0;
+    lost_batches = 0;
     born = 0;
     ended = 0;
     ended_late = 0;
+    link_drop_total = 0;
   endfunction
 
   function void end_batch();
@@ -74,14 +89,13 @@ class apv_tb_accounting;
     batch_new = 0;
     batch_end = 0;
     batch_late_end = 0;
-    phase = PHASE_LOST;
+    batch_stop_end = 0;
+    batch_cut_end = 0;
+    batch_given_up_end = 0;
+    phase = PHASE_ENDS;
     last_end_slot = -1;
-    new_open = 1'b0;
-    trk_frames.delete();
-    new_frames.delete();
-    lost_frames.delete();
-    trk_points.delete();
-    new_points.delete();
+    record_frames.delete();
+    points.delete();
     outcome.delete();
   endfunction
 
@@ -115,7 +129,31 @@ class apv_tb_accounting;
     return $sformatf("%0d %0d %0d %0d", frame, beat1[63:48], beat1[47:32], beat1[31:16]);
   endfunction
 
-  // Check one record against the rules of the record order and the counts
+  static function int next_age(int age);
+    return (age < AGE_LIMIT) ? age + 1 : AGE_LIMIT;
+  endfunction
+
+  // A particle leaves as one TRK or one NEW, never both
+  function void claim_point(bit [23:0] frame, bit [63:0] beat1, bit [31:0] id);
+    string key;
+
+    key = point(frame, beat1);
+    if (points.exists(key)) begin
+      violation(frame, $sformatf(
+                "particle at x=%s y=%s leaves twice (second time as id %0d)",
+                apv_tb_scoreboard::fixed(
+                    beat1[63:48]
+                ),
+                apv_tb_scoreboard::fixed(
+                    beat1[47:32]
+                ),
+                id
+                ));
+    end
+    points[key] = 1'b1;
+  endfunction
+
+  // Check one record against the rules of the record order and the track state
   function void check(bit [63:0] beat0, bit [63:0] beat1);
     bit [ 3:0] kind;
     bit [ 3:0] flags;
@@ -123,91 +161,124 @@ class apv_tb_accounting;
     bit [31:0] id;
     int        slot;
     int        section;
+    int        age;
+    int        expected_age;
 
     kind = beat0[63:60];
     flags = beat0[59:56];
     frame = beat0[55:32];
     id = beat0[31:0];
     slot = int'(id[12:0]);
+    age = int'(beat1[15:0]);
     batch_records++;
 
-    if (new_open && !(kind == 4'd1 && id == new_id)) begin
-      violation(frame, $sformatf("NEW id %0d is not followed by a TRK of the same ID", new_id));
-    end
-    if (kind inside {4'd1, 4'd2, 4'd3} && id[31:21] != '0) begin
-      violation(frame, $sformatf("track ID 0x%08h has bits 31:21 set", id));
+    if (kind inside {4'd1, 4'd2, 4'd3}) begin
+      if (id[31:21] != '0) violation(frame, $sformatf("track ID 0x%08h has bits 31:21 set", id));
+      record_frames.push_back(frame);
     end
 
     case (kind)
-      // Point of a track in frame k+1
+      // Point of a live track
       4'd1: begin
-        if (phase > PHASE_POINTS) violation(frame, "TRK record after a late or stop END");
+        if (phase > PHASE_POINTS)
+          violation(frame, "TRK record after a late END of a cut walk or a stop END");
         phase = PHASE_POINTS;
-        if (new_open) begin
-          new_open = 1'b0;
-          if (beat1[15:0] != 16'd1) violation(frame, $sformatf("TRK after NEW id %0d has age %0d", id, beat1[15:0]));
-        end else begin
-          if (!live.exists(id)) violation(frame, $sformatf("TRK for id %0d, which is not a live track", id));
-          if (outcome.exists(id)) violation(frame, $sformatf("track %0d has two outcomes in one batch", id));
+        if (!live.exists(id))
+          violation(frame, $sformatf("TRK for id %0d, which is not a live track", id));
+        if (outcome.exists(id))
+          violation(frame, $sformatf("track %0d has two outcomes in one batch", id));
+        expected_age = next_age(live_age[id]);
+        if (age != expected_age) begin
+          violation(frame, $sformatf(
+                    "TRK id %0d has age %0d, expected %0d%s",
+                    id,
+                    age,
+                    expected_age,
+                    live_one_point[id] ? " after its NEW" : ""
+                    ));
         end
         outcome[id] = 1'b1;
-        if (trk_points.exists(point(frame, beat1))) begin
-          violation(frame, $sformatf("particle at x=%s y=%s joins two tracks (second is id %0d)",
-                                     apv_tb_scoreboard::fixed(beat1[63:48]),
-                                     apv_tb_scoreboard::fixed(beat1[47:32]), id));
-        end
-        trk_points[point(frame, beat1)] = 1'b1;
-        trk_frames.push_back(frame);
-        trk_count[int'(frame)] = (trk_count.exists(int'(frame)) ? trk_count[int'(frame)] : 0) + 1;
+        live_age[id] = age;
+        live_gap[id] = 0;
+        live_one_point[id] = 1'b0;
+        claim_point(frame, beat1, id);
         batch_trk++;
       end
 
-      // Birth, from a frame-k orphan
+      // Start of a one-point track
       4'd2: begin
-        if (phase > PHASE_POINTS) violation(frame, "NEW record after a late or stop END");
+        if (phase > PHASE_POINTS)
+          violation(frame, "NEW record after a late END of a cut walk or a stop END");
         phase = PHASE_POINTS;
-        if (live.exists(id)) violation(frame, $sformatf("NEW id %0d while a live track has that ID", id));
-        if (beat1[15:0] != 16'd0) violation(frame, $sformatf("NEW id %0d has age %0d", id, beat1[15:0]));
-        if (new_points.exists(point(frame, beat1))) begin
-          violation(frame, "one frame-k orphan starts two tracks");
-        end
-        new_points[point(frame, beat1)] = 1'b1;
+        if (live.exists(id))
+          violation(frame, $sformatf("NEW id %0d while a live track has that ID", id));
+        if (age != 0) violation(frame, $sformatf("NEW id %0d has age %0d", id, age));
+        claim_point(frame, beat1, id);
         live[id] = 1'b1;
-        new_open = 1'b1;
-        new_id = id;
-        new_frames.push_back(frame);
-        new_count[int'(frame)] = (new_count.exists(int'(frame)) ? new_count[int'(frame)] : 0) + 1;
+        live_age[id] = 0;
+        live_gap[id] = 0;
+        live_one_point[id] = 1'b1;
+        outcome[id] = 1'b1;
         batch_new++;
         born++;
       end
 
-      // End of a track, in slot order inside each reason
+      // End of a track: lost and late in slot order, late ones of a given-up linking in slot order again,
+      // late ones after a cut walk, then stop
       4'd3: begin
         case (flags)
-          4'd1: section = PHASE_LOST;
-          4'd2: section = PHASE_LATE;
+          4'd1: section = PHASE_ENDS;
+          4'd2: begin
+            if (phase >= PHASE_POINTS) section = PHASE_CUT;
+            else if (phase == PHASE_GIVEN_UP || slot <= last_end_slot) section = PHASE_GIVEN_UP;
+            else section = PHASE_ENDS;
+          end
           4'd3: section = PHASE_STOP;
           default: violation(frame, $sformatf("END id %0d has reason %0d", id, flags));
         endcase
-        if (section < phase) violation(frame, $sformatf("END reason %0d out of record order", flags));
+        if (section < phase)
+          violation(frame, $sformatf("END reason %0d out of record order", flags));
         if (section != phase) last_end_slot = -1;
         phase = section;
         if (slot <= last_end_slot) begin
-          violation(frame, $sformatf("END records not in slot order (slot %0d after %0d)", slot, last_end_slot));
+          violation(frame, $sformatf(
+                    "END records not in slot order (slot %0d after %0d)", slot, last_end_slot));
         end
         last_end_slot = slot;
-        if (!live.exists(id)) violation(frame, $sformatf("END for id %0d, which is not a live track", id));
-        if (section != PHASE_STOP && outcome.exists(id)) begin
+        if (!live.exists(id))
+          violation(frame, $sformatf("END for id %0d, which is not a live track", id));
+        if (outcome.exists(id))
           violation(frame, $sformatf("track %0d has two outcomes in one batch", id));
+        if (beat1[31:16] != 16'd0)
+          violation(frame, $sformatf("END id %0d has amp %0d", id, beat1[31:16]));
+
+        // A stopped track has coasted in the coast and end pass of the same batch
+        expected_age = (section == PHASE_STOP) ? next_age(live_age[id]) : live_age[id];
+        if (age != expected_age) begin
+          violation(frame, $sformatf(
+                    "END id %0d reason %0d has age %0d, expected %0d%s",
+                    id,
+                    flags,
+                    age,
+                    expected_age,
+                    live_one_point[id] ? " for a one-point track" : ""
+                    ));
         end
-        if (beat1[31:16] != 16'd0) violation(frame, $sformatf("END id %0d has amp %0d", id, beat1[31:16]));
+        if (section == PHASE_STOP && live_one_point[id]) begin
+          violation(frame, $sformatf("one-point track %0d ends with reason stop, not lost", id));
+        end
         outcome[id] = 1'b1;
         live.delete(id);
-        if (section == PHASE_LOST) lost_frames.push_back(frame);
-        if (section == PHASE_LATE) begin
+        live_age.delete(id);
+        live_gap.delete(id);
+        live_one_point.delete(id);
+        if (flags == 4'd2) begin
           batch_late_end++;
           ended_late++;
         end
+        if (section == PHASE_STOP) batch_stop_end++;
+        if (section == PHASE_CUT) batch_cut_end++;
+        if (section == PHASE_GIVEN_UP) batch_given_up_end++;
         batch_end++;
         ended++;
       end
@@ -218,94 +289,240 @@ class apv_tb_accounting;
     endcase
   endfunction
 
-  // Close a batch: its counts, its frame numbers and the exactly-once rule
+  // Close a batch: its counts, its frame numbers, the tracks that coasted and the exactly-once rule
   function void check_eob(bit [63:0] beat0, bit [63:0] beat1);
     int frame;
-    int previous;
     bit late;
     bit skipped;
+    bit stop;
+    bit counts_lost;
+    int stored;
+    int detection_drops;
+    int link_drops;
 
     frame = int'(beat0[55:32]);
-    previous = frame - 1;
     late = beat0[56];
     skipped = beat0[57];
+    stop = beat0[58];
+    counts_lost = beat0[59];
+    detection_drops = int'(beat0[31:16]);
+    link_drops = int'(beat0[15:0]);
+    stored = int'(beat1[15:0]);
 
+    // Frame numbers: one batch a frame, and the stop batch shares its number with the next run's first
     if (batches == 0 && first_batch_frame >= 0 && frame != first_batch_frame) begin
-      violation(frame, $sformatf("first EOB carries frame %0d, expected %0d with frames numbered from 0",
-                                 frame, first_batch_frame));
+      violation(frame, $sformatf(
+                "first EOB carries frame %0d, expected %0d", frame, first_batch_frame));
     end
-    if (last_batch_frame >= 0 && frame != last_batch_frame + 1) begin
+    if (last_batch_frame >= 0 && last_was_stop && frame != last_batch_frame) begin
+      violation(frame, $sformatf(
+                "EOB frame %0d follows the stop batch of frame %0d, expected the same number",
+                frame,
+                last_batch_frame
+                ));
+    end
+    if (last_batch_frame >= 0 && !last_was_stop && frame != last_batch_frame + 1) begin
       violation(frame, $sformatf("EOB frame %0d follows EOB frame %0d", frame, last_batch_frame));
     end
+    foreach (record_frames[i]) begin
+      if (int'(record_frames[i]) != frame) begin
+        violation(frame, $sformatf(
+                  "record of frame %0d in the batch of frame %0d", record_frames[i], frame));
+      end
+    end
+
+    // Record counts and flags
     if (beat1[63:48] != 16'(batch_trk) || beat1[47:32] != 16'(batch_new) || beat1[31:16] != 16'(batch_end)) begin
-      violation(frame, $sformatf("EOB counts TRK %0d NEW %0d END %0d, the batch holds %0d, %0d and %0d",
-                                 beat1[63:48], beat1[47:32], beat1[31:16], batch_trk, batch_new, batch_end));
+      violation(frame, $sformatf(
+                "EOB counts TRK %0d NEW %0d END %0d, the batch holds %0d, %0d and %0d",
+                beat1[63:48],
+                beat1[47:32],
+                beat1[31:16],
+                batch_trk,
+                batch_new,
+                batch_end
+                ));
     end
-    foreach (trk_frames[i]) begin
-      if (int'(trk_frames[i]) != frame) violation(frame, $sformatf("TRK of frame %0d in this batch", trk_frames[i]));
+    if (batch_late_end > 0 && !late)
+      violation(frame, "late END records, but the EOB late bit is clear");
+    if (skipped && !late) violation(frame, "a skipped linking without the late bit");
+    if (skipped && batch_trk + batch_new > 0)
+      violation(frame, "a skipped linking sent TRK or NEW records");
+    if (skipped && live.size() != 0) begin
+      violation(frame, $sformatf("%0d tracks still live after a skipped linking", live.size()));
     end
-    foreach (new_frames[i]) begin
-      if (int'(new_frames[i]) != previous) violation(frame, $sformatf("NEW of frame %0d in this batch", new_frames[i]));
+    if (batch_stop_end > 0 && !stop)
+      violation(frame, "END records with reason stop, but the EOB stop bit is clear");
+    if (batch_cut_end > 0 && link_drops == 0) begin
+      violation(frame,
+                "late END records after the walk, but no late drop shows that the walk was cut");
     end
-    foreach (lost_frames[i]) begin
-      if (int'(lost_frames[i]) != frame) violation(frame, $sformatf("END lost of frame %0d in this batch", lost_frames[i]));
+    if (batch_given_up_end > 0 && (batch_trk + batch_new > 0 || link_drops != stored)) begin
+      violation(frame, $sformatf(
+                "late END records restart the slot order, but the batch sends %0d TRK and NEW and drops %0d of %0d particles",
+                batch_trk + batch_new,
+                link_drops,
+                stored
+                ));
     end
-    if (batch_late_end > 0 && !late && !skipped) violation(frame, "late END records, but the EOB late bit is clear");
-    if (skipped && batch_trk + batch_new > 0) violation(frame, "a skipped linking sent TRK or NEW records");
 
-    // Stored, detection and link drop counts
-    link_drops[previous] = int'(beat0[15:0]);
-    if (stored.exists(previous)) check_frame(previous);
+    // Tracks without a record in this batch coasted, which a one-point track never does
+    foreach (live[id]) begin
+      if (outcome.exists(id)) continue;
+      if (live_one_point[id]) begin
+        violation(frame, $sformatf(
+                  "one-point track %0d has neither TRK nor END in the batch after its NEW", id));
+      end
+      live_age[id] = next_age(live_age[id]);
+      live_gap[id]++;
+      if (live_gap[id] > GAP_LIMIT) begin
+        violation(frame, $sformatf("track %0d has coasted %0d batches in a row", id, live_gap[id]));
+      end
+    end
 
-    // The last batch of a run ends every track and counts an empty stand-in frame, whose number
-    // the first frame of the next run takes
-    if (beat0[58]) begin
-      if (live.size() != 0) violation(frame, $sformatf("%0d tracks still live after the stop batch", live.size()));
+    if (link_drops != SATURATED) link_drop_total += link_drops;
+    batch_frame.push_back(frame);
+    batch_late.push_back(late);
+    batch_skipped.push_back(skipped);
+    batch_trk_count.push_back(batch_trk);
+    batches++;
+    last_batch_frame = frame;
+    last_was_stop = stop;
+
+    // The last batch of a run ends every track and reports the empty stand-in frame
+    if (stop) begin
+      if (live.size() != 0)
+        violation(frame, $sformatf("%0d tracks still live after the stop batch", live.size()));
+      if (batch_trk + batch_new != 0 || stored != 0 || link_drops != 0) begin
+        violation(frame, $sformatf(
+                  "stop batch reports %0d TRK, %0d NEW, %0d stored and %0d link drops",
+                  batch_trk,
+                  batch_new,
+                  stored,
+                  link_drops
+                  ));
+      end
       note($sformatf("accounting: run ends with the batch of frame %0d", frame));
-      batches++;
-      last_batch_frame = frame;
+      stop_batches++;
       end_batch();
       return;
     end
-    stored[frame] = int'(beat1[15:0]);
-    detection_drops[frame] = int'(beat0[31:16]);
-    if (peaks.exists(frame) && detection_drops[frame] != SATURATED) begin
-      if (peaks[frame] != stored[frame] + detection_drops[frame]) begin
-        violation(frame, $sformatf("%0d peaks detected, but %0d stored plus %0d detection drops",
-                                   peaks[frame], stored[frame], detection_drops[frame]));
+
+    // A batch whose counts left the history reports zeros and is flagged, so it is not balanced
+    if (counts_lost) begin
+      if (stored != 0 || detection_drops != 0) begin
+        violation(frame, $sformatf(
+                  "counts-lost EOB reports %0d stored and %0d detection drops, expected 0",
+                  stored,
+                  detection_drops
+                  ));
+      end
+      note($sformatf("accounting: batch of frame %0d has lost its counts", frame));
+      lost_batches++;
+      end_batch();
+      return;
+    end
+
+    // Every stored particle of the frame leaves in this batch, as TRK, as NEW or as a link drop
+    if (stored != SATURATED && link_drops != SATURATED) begin
+      if (stored != batch_trk + batch_new + link_drops) begin
+        violation(frame, $sformatf(
+                  "%0d particles stored, but %0d TRK plus %0d NEW plus %0d link drops",
+                  stored,
+                  batch_trk,
+                  batch_new,
+                  link_drops
+                  ));
+      end
+      frames_checked++;
+    end
+    if (peaks.exists(frame) && detection_drops != SATURATED) begin
+      if (peaks[frame] != stored + detection_drops) begin
+        violation(frame, $sformatf(
+                  "%0d peaks detected, but %0d stored plus %0d detection drops",
+                  peaks[frame],
+                  stored,
+                  detection_drops
+                  ));
       end
       peaks_checked++;
     end
-
-    batches++;
-    last_batch_frame = frame;
     end_batch();
   endfunction
 
-  // Every stored particle of a frame leaves as TRK, as NEW or as a link drop
-  function void check_frame(int frame);
-    int trk;
-    int born_here;
+  // After the first late batch, a batch with TRK records and no late bit must come within the given count
+  function void check_recovery(int limit);
+    int first_late;
+    int recovered;
 
-    if (link_drops[frame] == SATURATED || stored[frame] == SATURATED) return;
-    trk = trk_count.exists(frame) ? trk_count[frame] : 0;
-    born_here = new_count.exists(frame) ? new_count[frame] : 0;
-    if (stored[frame] != trk + born_here + link_drops[frame]) begin
-      violation(frame, $sformatf("%0d particles stored, but %0d TRK plus %0d NEW plus %0d link drops",
-                                 stored[frame], trk, born_here, link_drops[frame]));
+    first_late = -1;
+    foreach (batch_late[i]) begin
+      if (batch_late[i]) begin
+        first_late = i;
+        break;
+      end
     end
-    frames_checked++;
+    if (first_late < 0)
+      fail("late recovery: no batch was late, so the case did not force a late linking");
+    if (batch_skipped[first_late]) begin
+      fail($sformatf(
+           "late recovery: the batch of frame %0d was skipped, not just late",
+           batch_frame[first_late]
+           ));
+    end
+    recovered = -1;
+    for (int i = first_late + 1; i < batch_late.size() && i <= first_late + limit; i++) begin
+      if (!batch_late[i] && batch_trk_count[i] > 0) begin
+        recovered = i;
+        break;
+      end
+    end
+    if (recovered < 0) begin
+      fail($sformatf(
+           "late recovery: none of the %0d batches after the late batch of frame %0d has TRK records and no late bit",
+           limit,
+           batch_frame[first_late]
+           ));
+    end
+    for (int i = recovered + 1; i < batch_late.size(); i++) begin
+      if (batch_late[i])
+        fail($sformatf("late recovery: the batch of frame %0d is late again", batch_frame[i]));
+    end
+    note($sformatf(
+         "late recovery: batch of frame %0d late, batch of frame %0d has %0d TRK records and is on time",
+         batch_frame[first_late],
+         batch_frame[recovered],
+         batch_trk_count[recovered]
+         ));
   endfunction
 
   // A batch left open at the end of the run never got its EOB
   function void finish();
     if (batch_records > 0) begin
-      fail($sformatf("accounting: %0d records after the last EOB (frame %0d) without an EOB",
-                     batch_records, last_batch_frame));
+      fail($sformatf(
+           "accounting: %0d records after the last EOB (frame %0d) without an EOB",
+           batch_records,
+           last_batch_frame
+           ));
+    end
+    if (frames_checked + stop_batches + lost_batches != batches) begin
+      fail($sformatf(
+           "accounting: %0d of %0d batches were balanced, %0d stop batches and %0d with lost counts",
+           frames_checked,
+           batches,
+           stop_batches,
+           lost_batches
+           ));
     end
     note($sformatf(
-         "accounting: %0d batches, exactly-once held on %0d frames, peaks on %0d frames, %0d tracks live",
-         batches, frames_checked, peaks_checked, live.size()));
+         "accounting: %0d batches, exactly-once closed in its own batch for %0d frames, peaks on %0d frames, %0d stop batches, %0d with lost counts, %0d tracks live",
+         batches,
+         frames_checked,
+         peaks_checked,
+         stop_batches,
+         lost_batches,
+         live.size()
+         ));
   endfunction
 
 endclass

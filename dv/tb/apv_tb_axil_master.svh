@@ -79,7 +79,7 @@ class apv_tb_axil_master;
     resp = vif.bresp;
     vif.bready <= 1'b0;
     writes++;
-    if (addr[7:2] == 6'h09 && strb[0] && data[3:0] != '0) irq_enabled = 1'b1;
+    if (addr[7:2] == 6'h09 && strb[0] && data[4:0] != '0) irq_enabled = 1'b1;
 
     expected = expected_resp(addr);
     if (resp != expected) begin
@@ -120,7 +120,7 @@ class apv_tb_axil_master;
     if (expected == RESP_SLVERR && data != '0) begin
       fail($sformatf("unmapped read 0x%02h returned 0x%08h", addr, data));
     end
-    if (addr[7:2] == '0 && data != 32'h4150_5601) fail($sformatf("ID reads 0x%08h", data));
+    if (addr[7:2] == '0 && data != 32'h4150_5610) fail($sformatf("ID reads 0x%08h", data));
   endtask
 
   // Look for both write channels ready before the next edge, for at most limit cycles
@@ -167,7 +167,7 @@ class apv_tb_axil_master;
     resp = vif.bresp;
     vif.bready <= 1'b0;
     writes++;
-    if (addr[7:2] == 6'h09 && data[3:0] != '0) irq_enabled = 1'b1;
+    if (addr[7:2] == 6'h09 && data[4:0] != '0) irq_enabled = 1'b1;
     expected = expected_resp(addr);
     if (resp != expected) begin
       fail($sformatf(
@@ -209,7 +209,7 @@ class apv_tb_axil_master;
     forever begin
       repeat ($urandom_range(0, 2 * mean_gap)) @(posedge vif.clk);
       if ($urandom_range(7) == 0) addr = 8'($urandom);
-      else addr = 8'($urandom_range(0, 8'h87));
+      else addr = 8'($urandom_range(0, 8'h8B));
       read(addr, data, resp);
     end
   endtask

@@ -22,7 +22,7 @@ package apv_tb_pkg;
   function automatic bit [1:0] expected_resp(bit [7:0] addr);
     bit [7:0] word;
     word = addr & 8'hFC;
-    if (word <= 8'h28 || (word >= 8'h40 && word <= 8'h84)) return RESP_OKAY;
+    if (word <= 8'h28 || (word >= 8'h40 && word <= 8'h88)) return RESP_OKAY;
     return RESP_SLVERR;
   endfunction
 

@@ -186,11 +186,12 @@ class apv_tb_scoreboard;
       end
       4'd4: begin
         return $sformatf(
-            "EOB f=%0d late=%0d skipped=%0d stop=%0d det_drops=%0d link_drops=%0d trk=%0d new=%0d end=%0d stored=%0d",
+            "EOB f=%0d late=%0d skipped=%0d stop=%0d counts_lost=%0d det_drops=%0d link_drops=%0d trk=%0d new=%0d end=%0d stored=%0d",
             frame,
             flags[0],
             flags[1],
             flags[2],
+            flags[3],
             beat0[31:16],
             beat0[15:0],
             beat1[63:48],
