@@ -1,0 +1,10 @@
+# apv_assign block
+
+APV_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME = apv_assign
+export DESIGN_NICKNAME = apv_top_apv_assign
+include $(APV_BLOCK_DIR)/../asap7.mk
+export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
+
+export CORE_UTILIZATION = 40

@@ -1,0 +1,53 @@
+# Layout in the OpenROAD flow, block by block and then the top
+
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CORES ?= 4
+PNR_BLOCKS := apv_regs apv_ingest apv_detect apv_fit apv_pstore apv_search apv_assign apv_tracks
+PNR_RESULTS := $(PNR_DIR)/results/asap7
+
+# Blocks hardened inside a unit before the unit itself
+PNR_PARTS_apv_detect := apv_detect_thresh
+
+# Run the flow's own Makefile without this Makefile's command-line variables
+PNR_FLOW := cd $(PNR_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
+	-f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+
+# Time a finished layout at each corner
+PNR_CORNERS = RUN_SCRIPT=$(abspath syn/pnr/apv_pnr_corners.tcl) RUN_LOG_NAME_STEM=apv_corners
+
+# Lay out one block and write its abstract: $(1) config folder, $(2) design, $(3) nickname
+define pnr_block
+	@echo "pnr: $(2) on $(PNR_CORES) cores, logs in $(PNR_DIR)/logs/asap7/$(3)"
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(1))/config.mk $(or $(PNR_STEP),finish generate_abstract)
+	$(if $(PNR_STEP),,$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
+	@# The flow's BLOCKS rule looks for a typical view, and the slow one stands in for it at synthesis
+	@results=$(PNR_RESULTS)/$(3)/base; \
+	  if [ -f $$results/$(2)_WC.lib ]; then cp $$results/$(2)_WC.lib $$results/$(2)_typ.lib; fi
+
+endef
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+ifneq ($(BLOCK),)
+	@test -f syn/pnr/$(BLOCK)/config.mk || { echo "pnr: no block $(BLOCK), pick one of $(PNR_BLOCKS)"; exit 1; }
+	$(foreach part,$(PNR_PARTS_$(BLOCK)),$(call pnr_block,syn/pnr/$(BLOCK)/$(part),$(part),apv_top_$(BLOCK)_$(part)))
+	$(call pnr_block,syn/pnr/$(BLOCK),$(BLOCK),apv_top_$(BLOCK))
+	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(foreach part,$(PNR_PARTS_$(BLOCK)),apv_top_$(BLOCK)_$(part)) apv_top_$(BLOCK)
+else
+	@# A block that misses timing still serves as a macro, so only a missing abstract stops the top
+	@for block in $(PNR_BLOCKS); do \
+	  lef=$(PNR_RESULTS)/apv_top_$$block/base/$$block.lef; \
+	  test -f $$lef || $(MAKE) --no-print-directory pnr BLOCK=$$block || true; \
+	  test -f $$lef || { echo "pnr: no abstract of $$block"; exit 1; }; \
+	done
+	$(call pnr_block,syn/pnr,apv_top,apv_top)
+	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(PNR_REPORTED) apv_top
+endif
+
+PNR_REPORTED = $(foreach block,$(PNR_BLOCKS),$(foreach part,$(PNR_PARTS_$(block)),apv_top_$(block)_$(part)) apv_top_$(block))
+
+pnr-report:
+	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(if $(BLOCK),$(foreach part,$(PNR_PARTS_$(BLOCK)),apv_top_$(BLOCK)_$(part)) apv_top_$(BLOCK),$(PNR_REPORTED) apv_top)
