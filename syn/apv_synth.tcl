@@ -53,6 +53,21 @@ wreduce
 opt_clean
 memory_collect
 write_json $out/word_level.json
+design -reset
+
+# Elaborate again with one module per instance, so that the units stay apart until ABC is done
+step "elaborate the units"
+foreach lib $macro_libs {
+  read_liberty -lib $lib
+}
+read_slang --keep-hierarchy -D SYNTHESIS -D APV_SRAM_MACROS --top $top -f $filelist
+hierarchy -check -top $top
+yosys proc
+setattr -mod -set keep_hierarchy 1 *\$$top.u_* *\$$top.u_*.* %d
+
+# Keep the replicated flops at the macro pins apart, since opt_merge would fold the copies of
+# one wrapper column into one flop
+setattr -set keep 1 a:keep %ci1:+\$dff\[Q\] t:\$dff %i
 
 # Map to cells
 step "coarse and fine synthesis"
@@ -71,6 +86,13 @@ puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
 abc -D $clock_ps -constr $out/abc.constr {*}$liberty_args {*}$dont_use_args
+opt_clean
+
+# Count the cells of each unit, then flatten the units into the top
+step "count cells per unit and flatten"
+tee -q -o $out/units.json stat -json {*}$liberty_args
+setattr -mod -unset keep_hierarchy *
+flatten
 opt_clean
 
 # Tie constants, name flops after their outputs and write the netlist

@@ -9,6 +9,8 @@ import sys
 from pathlib import Path
 
 SRAM_LIMIT_BITS = 3_000_000
+MACRO_LIMIT = 100
+FLOP_GROUPS = 10
 MUL_LIMIT = 8
 DIVIDER_LIMIT = 1
 FLOP_MAX_BITS = 4096
@@ -119,6 +121,52 @@ def read_netlist(path):
     return cells, flop_names
 
 
+def read_units(path, top):
+    """Cells, flops and macros of each unit instance of the top, and of the top's own glue."""
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    modules = json.loads(path.read_text()).get("modules", {})
+    if not modules:
+        raise ReportError(f"{path} lists no module")
+    names = {name.lstrip("\\"): {kind.lstrip("\\"): n for kind, n in stat.get("num_cells_by_type", {}).items()}
+             for name, stat in modules.items()}
+    submodules = {name.lstrip("\\"): stat.get("num_submodules", 0) for name, stat in modules.items()}
+    if top not in names:
+        raise ReportError(f"{path} has no module {top}")
+
+    def count(types):
+        cells = sum(n for kind, n in types.items() if kind not in names)
+        flops = sum(n for kind, n in types.items() if FLOP_TYPE.match(kind))
+        macros = sum(n for kind, n in types.items() if MACRO_TYPE.match(kind))
+        return {"cells": cells, "flops": flops, "macros": macros}
+
+    units = {}
+    glue = dict(names[top])
+    for kind, number in names[top].items():
+        if kind not in names:
+            continue
+        if submodules[kind]:
+            raise ReportError(f"unit {kind} still holds submodules")
+        unit = kind.split("$", 1)[1][len(top) + 1:] if "$" in kind else kind
+        units[unit] = count(names[kind])
+        units[unit]["cells"] *= number
+        units[unit]["flops"] *= number
+        units[unit]["macros"] *= number
+        del glue[kind]
+    if not units:
+        raise ReportError(f"{path} lists no unit under {top}")
+    units["(top)"] = count(glue)
+    return units
+
+
+def flop_groups(flop_names):
+    """Flops per register, a register being a flop name without its bit indices."""
+    groups = collections.Counter()
+    for name in flop_names:
+        groups[re.sub(r"(\[\d+\])+$", "", re.sub(r"_DFF\w*$", "", name.lstrip("\\")))] += 1
+    return groups
+
+
 def read_area(path):
     if not path.exists():
         raise ReportError(f"missing {path}")
@@ -178,6 +226,7 @@ def unit_of(pin):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--top", default="apv_top")
     args = parser.parse_args()
     out = args.dir
     lines = []
@@ -190,6 +239,7 @@ def main():
         arrays = read_arrays(out / "arrays.json")
         macros, flop_memories, multipliers, divides, dividers = read_word_level(out / "word_level.json")
         cells, flop_names = read_netlist(out / "apv_top.v")
+        units = read_units(out / "units.json", args.top)
         area = read_area(out / "stat.txt")
         timing = {tag: read_timing(out, tag) for tag in ("sta", "sta_light")}
         seconds = {tool: read_value(out / f"{tool}_seconds.txt") for tool in ("yosys", "sta", "sta_light")}
@@ -198,11 +248,12 @@ def main():
         return 1
 
     # Cells
-    flop_units = collections.Counter(name.lstrip("\\").split(".")[0] for name in flop_names)
     macro_cells = sum(n for kind, n in cells.items() if MACRO_TYPE.match(kind))
+    macro_bits = sum(n * int(MACRO_TYPE.match(kind).group(2)) * int(MACRO_TYPE.match(kind).group(3))
+                     for kind, n in cells.items() if MACRO_TYPE.match(kind))
     flops = sum(n for kind, n in cells.items() if FLOP_TYPE.match(kind))
     latches = sum(n for kind, n in cells.items() if re.match(r"D[HL]Lx", kind))
-    say("Arua-PTV synthesis, apv_top at default parameters, ASAP7 RVT slow corner")
+    say(f"Arua-PTV synthesis, {args.top} at default parameters, ASAP7 RVT slow corner")
     say(f"run time: yosys {seconds['yosys']:.0f} s, opensta {seconds['sta']:.0f} s "
         f"and {seconds['sta_light']:.0f} s")
     say()
@@ -215,9 +266,31 @@ def main():
     say(f"  area (um^2)          {area:>11,.1f}")
     if latches:
         failures.append(f"{latches} latches in the netlist")
-    say("  flops by unit")
-    for unit, count in sorted(flop_units.items(), key=lambda item: -item[1]):
-        say(f"    {unit:<20} {count:>8,}")
+    flop_units = collections.Counter(name.lstrip("\\").split(".")[0] for name in flop_names)
+    top_flops = sum(n for unit, n in flop_units.items() if unit not in units)
+    say("  by unit: cells as synthesized with the unit kept whole, flops of the flattened netlist")
+    say(f"    {'unit':<20} {'cells':>9} {'flops':>9} {'macros':>7}")
+    for unit, figures in sorted(units.items(), key=lambda item: -item[1]["cells"]):
+        unit_flops = top_flops if unit == "(top)" else flop_units.get(unit, 0)
+        say(f"    {unit:<20} {figures['cells']:>9,} {unit_flops:>9,} {figures['macros']:>7,}")
+    say(f"  {FLOP_GROUPS} largest flop groups")
+    for group, count in flop_groups(flop_names).most_common(FLOP_GROUPS):
+        say(f"    {count:>7,}  {group}")
+
+    # SRAM macros of the netlist against the limits
+    say()
+    say("SRAM macros in the netlist")
+    for kind, number in sorted((kind, n) for kind, n in cells.items() if MACRO_TYPE.match(kind)):
+        match = MACRO_TYPE.match(kind)
+        say(f"  {number:>4} x {kind:<22} {number * int(match.group(2)) * int(match.group(3)):>10,} bits")
+    bits_verdict = "within" if macro_bits <= SRAM_LIMIT_BITS else "ABOVE"
+    count_verdict = "within" if macro_cells <= MACRO_LIMIT else "ABOVE"
+    say(f"  macro bits {macro_bits:,}, {bits_verdict} the limit of {SRAM_LIMIT_BITS:,}")
+    say(f"  macros {macro_cells:,}, {count_verdict} the limit of {MACRO_LIMIT}")
+    if macro_bits > SRAM_LIMIT_BITS:
+        failures.append(f"SRAM macro bits {macro_bits:,} above {SRAM_LIMIT_BITS:,}")
+    if macro_cells > MACRO_LIMIT:
+        failures.append(f"{macro_cells} SRAM macros, above {MACRO_LIMIT}")
 
     # Storage arrays of the wrappers and FIFOs
     say()
@@ -254,11 +327,10 @@ def main():
     unknown = set(macros) - {array["instance"] for array in arrays}
     for instance in sorted(unknown):
         failures.append(f"macros under {instance} belong to no array")
-    verdict = "within" if total_bits <= SRAM_LIMIT_BITS else "ABOVE"
-    say(f"  total {total_bits:,} bits, {verdict} the limit of {SRAM_LIMIT_BITS:,} "
-        f"({total_bits - flop_bits:,} in macros of {macro_total:,} macro bits, {flop_bits:,} in flops)")
-    if total_bits > SRAM_LIMIT_BITS:
-        failures.append(f"storage {total_bits:,} bits above {SRAM_LIMIT_BITS:,}")
+    say(f"  array bits {total_bits:,} ({total_bits - flop_bits:,} in macros of {macro_total:,} macro bits, "
+        f"{flop_bits:,} in flops); the macro bits above count against the limit")
+    if macro_total != macro_bits:
+        failures.append(f"wrapper macros hold {macro_total:,} bits, the netlist {macro_bits:,}")
 
     # Register arrays inside the units
     say()

@@ -54,4 +54,4 @@ synth:
 	@echo "synth: opensta, slow corner, macro input pins at one gate load"
 	$(call syn_sta,sta_light,$(SYN_LIGHT_LIBS))
 	@echo "synth: report $(SYN_DIR)/report.txt"
-	@$(PYTHON) syn/apv_synth_report.py --dir $(SYN_DIR)
+	@$(PYTHON) syn/apv_synth_report.py --dir $(SYN_DIR) --top $(TOP)
