@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Every covering test named here exists and passes. R4 is not fixed and stands in the known-issues list (Arua-PTV known issues).
+The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4, and a review of the revision that replaced births by one-point tracks and mapped the storage to the SRAM macros added findings 13 to 17. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Every covering test named here exists and passes.
 
 Findings
 --------
@@ -43,13 +43,13 @@ Findings
    * - 6
      - Nearest-neighbour births were wrong when particles move further than their spacing (93.8% correct links at 8 pixels a frame).
      - high
-     - A birth takes the nearest frame-k orphan whose straight continuation finds a frame-(k+2) particle within r2.
-     - ``make measure-link``: 99.216% correct links at 10 pixels a frame (``doc/results.rst``)
+     - First fixed by confirming a birth with its straight continuation. Births are now one-point tracks, and a one-point track claims only near particles whose straight continuation finds a frame-(k+2) particle within r2, ranked by that continuation's miss.
+     - ``make measure-link`` (``doc/results.rst``)
    * - 7
      - A 26-bit claim entry could not hold the no-match key (up to 65536 + 57600) and a valid bit.
      - medium
-     - 31-bit entry: valid, holder 13 bits, key 17 bits.
-     - ``unit-assign`` (keys up to 65536 + 57600) and ``max_r1``
+     - First a 31-bit entry. Since finding 14 the entry is 36 bits: valid, holder 13 bits, key 22 bits.
+     - ``unit-assign`` and ``max_r1``
    * - 8
      - The end-of-frame flush needed about 325 idle cycles, and a legal sensor leaves fewer. Peak FIFO entries had no frame tag.
      - medium
@@ -93,5 +93,30 @@ Findings
    * - R4
      - A NEW record carries frame k but leaves in the batch of frame k+1, three frames behind the sensor.
      - medium
-     - Not fixed. A birth needs frames k, k+1 and k+2, so its first point cannot be reported earlier without emitting unconfirmed tracks. The specification states that the batch of frame k+1 completes the NEW records of frame k.
-     - Known issues
+     - Fixed. Births are replaced by one-point tracks, so an unheld particle of frame k+1 leaves as NEW in the batch of frame k+1, beside the TRK records of that frame.
+     - ``single_frame_particle``, ``new_and_trk_same_batch``, and the accounting check of every case, which closes each frame in its own batch
+   * - 13
+     - The claim entry and the round state shared one word, although the claim table is indexed by particle and the round state by track. A claim by track 42 that evicts track 17 from particle 900 writes words 900, 42 and 17, and a claim on particle 17 in flight at the same time writes back track 17's old state, so the eviction is lost.
+     - high
+     - The claim table and the round state are separate arrays. The round state is packed 32 tracks to a word, and every read-modify-write of it, the victim's included, is forwarded from the last word built.
+     - ``unit-assign``: case ``eviction_then_neighbour`` (track 42 evicts track 17 from particle 900, then claims on particle 17 follow at once) and a random stress against a reference; ``make formal`` (packed-word property)
+   * - 14
+     - A 16-bit distance field reaches 8 pixels, but one-point keys were planned to run to rb, so tracks 11 and 12 pixels from one particle truncated to 58,368 and 16,384 and the farther one won.
+     - high
+     - 20-bit distance, 22-bit key and a 36-bit claim entry. The one-point key was later changed to the continuation miss, which also fits.
+     - ``unit-assign``: case ``one_point_distances`` (keys of tracks 11 and 12 pixels away and at rb = 24, in every claim order); ``onepoint_key_distance``
+   * - 15
+     - With every unheld particle needing a track slot, coasting tracks took slots from real particles, and at 8,192 particles a frame about 100 particles a frame became link drops.
+     - high
+     - The coast and end pass ends just enough coasting tracks, in slot order, that every unheld frame-(k+1) particle finds a slot.
+     - ``crowded_frame_gaps`` (8,192 particles, tracks leaving the frame, gap 1 to 3, no link drop), ``track_table_full``
+   * - 16
+     - The start-of-run linking with 8,192 one-point tracks needed about 300,000 cycles at rb = 20 and over a frame at rb = 31, and a late linking that ended every track left the next linking with one-point tracks only, so it was late again and no TRK record was ever emitted.
+     - high
+     - rb is at most 24 pixels, a one-point track checks at most its 8 nearest particles, established tracks are searched first, and at the deadline only tracks without an outcome end late while every frame-(k+1) particle is still reported. Each search lane reads frames k+1 and k+2 through ports of their own.
+     - ``make measure-linktime`` (every linking judged, the first included), ``late_start_recovery``
+   * - 17
+     - The plan said both that the first linking of a run has no tracks and that it has 8,192 one-point tracks, so the NEW tracks of the first frame would never have been linked.
+     - medium
+     - An update-only pass over the first frame f0 starts its one-point tracks, with a batch of its own, and linking f0 links them.
+     - ``first_frame_of_run`` (after reset and after a stop), with the exactly-once check

@@ -17,32 +17,32 @@ Results
      - Outcome
    * - Fit precision
      - 99.9% of fits within 1/32 pixel of the float64 estimator
-     - 100.000% of 38,677 fits, worst error 0.0229 pixel
+     - 100.000% of 38,720 fits, worst error 0.0229 pixel
      - ``measure-fit-precision``
      - met
    * - Fit accuracy
      - RMS error under 0.05 pixel
-     - 0.0131 pixel over 25,877 fits
+     - 0.0131 pixel over 25,887 fits
      - ``measure-fit-accuracy``
      - met
    * - Fit against ``curve_fit``
      - every fit within 1/16 pixel per axis
-     - 25,709 of 25,709 fits, worst difference 0.0330 pixel
+     - 25,717 of 25,717 fits, worst difference 0.0330 pixel
      - ``measure-fit-scipy``
      - passed
    * - Link correctness, 10 pixels a frame
      - at least 99% of links correct
-     - 99.216% of 131,825 links (98.940% against ``truth.npz`` alone)
+     - 99.638% of 132,322 links (99.366% against ``truth.npz`` alone)
      - ``measure-link``
      - met
    * - Link correctness, 20 pixels a frame
      - for information
-     - 95.310% of 126,523 links
+     - 96.684% of 127,501 links
      - ``measure-link-20``
      - measured
    * - Linking time
      - at most 400,000 cycles a frame
-     - 311,947 cycles in the longest linking, 239,797 with 8,170 live tracks
+     - 266,564 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 136,358 to 137,701 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - met
 
@@ -92,14 +92,14 @@ Density is in particles per pixel and diameter in pixels. Noise means shot and r
 Fit precision
 -------------
 
-The fit scenes move slowly and uniformly, so nearly every particle is linked and leaves as a TRK or NEW record. Each TRK and NEW record is placed on the detected peak of its frame in the model's peak list, which is the one peak pixel within half a pixel of the record on both axes. The record is then compared with the float64 three-point Gaussian estimate on the same five black-subtracted pixels. A fit meets the target when both of its coordinates are within 1/32 pixel of the estimate. Saturated and border peaks are left out, and a record that cannot be placed on exactly one peak fails the measurement.
+The fit scenes move slowly and uniformly. Every stored particle leaves as a TRK or NEW record in the batch of its own frame. Each TRK and NEW record is placed on the detected peak of its frame in the model's peak list, which is the one peak pixel within half a pixel of the record on both axes. The record is then compared with the float64 three-point Gaussian estimate on the same five black-subtracted pixels. A fit meets the target when both of its coordinates are within 1/32 pixel of the estimate. Saturated and border peaks are left out, and a record that cannot be placed on exactly one peak fails the measurement.
 
-Frames 0 to 4 of the scene hold 39,057 peaks, and the RTL sent a TRK or NEW record for all but 68 of them. Of the 38,989 records, 312 lie on a saturated or border peak and the other 38,677 were measured.
+The RTL sent 39,057 TRK and NEW records for frames 0 to 4, one for every peak of those frames. 337 of them lie on a saturated or border peak and the other 38,720 were measured.
 
 =================================  =================
 Figure                             Value
 =================================  =================
-Fits within 1/32 pixel             38,677 (100.000%)
+Fits within 1/32 pixel             38,720 (100.000%)
 Fits outside                       0
 Worst error on one axis            0.0229 pixel
 Records not placed on a peak       0
@@ -110,7 +110,7 @@ Fit accuracy
 
 Each TRK and NEW record without the fallback flag is matched with the nearest ground-truth particle of its frame within 1.5 pixels. The figure is the root mean square of the distance between record and particle, over both axes together. A record with no particle within 1.5 pixels fails the measurement.
 
-The RTL sent 26,120 TRK and NEW records. 243 of them carry the fallback flag, and each of the other 25,877 lies within 1.5 pixels of a particle.
+The RTL sent 26,146 TRK and NEW records. 259 of them carry the fallback flag, and each of the other 25,887 lies within 1.5 pixels of a particle.
 
 =================================  =================
 Figure                             Value
@@ -128,12 +128,12 @@ This check does not use the reference model. For each TRK and NEW record of the 
 
 The tolerance is set by the errors that both methods are expected to have. On noise-free spots of this size the three-point estimator is within 0.02 pixel of the true centre, because the pixel codes are integers, and the record adds up to 1/64 pixel of rounding and the error of the log table. A least-squares fit over 49 pixels is within about 0.01 pixel. A record more than 1/16 pixel from ``curve_fit`` therefore points to a fault in the fitter, such as a wrong pixel, axis, sign or quotient. Finer errors are left to the precision measurement.
 
-Of the 25,877 unflagged records, the 25,709 whose 7 x 7 window lies inside the frame were fitted, and every fit converged.
+Of the 25,887 unflagged records, the 25,717 whose 7 x 7 window lies inside the frame were fitted, and every fit converged.
 
 =================================  =================
 Figure                             Value
 =================================  =================
-Records within 1/16 pixel          25,709 of 25,709
+Records within 1/16 pixel          25,717 of 25,717
 Worst difference on one axis       0.0330 pixel
 RMS difference per axis            0.0091 pixel
 =================================  =================
@@ -148,35 +148,36 @@ The particles are rebuilt from the case file, checked against ``truth.npz`` and 
 ================================================  =================  =================
 Figure                                            10 pixels a frame  20 pixels a frame
 ================================================  =================  =================
-Links                                             131,825            126,523
-Correct                                           130,791 (99.216%)  120,589 (95.310%)
-Wrong                                             1,034              5,934
-Wrong, with a point that names no particle        292                282
-Links across a coasting gap                       78                 613
-Correct links across a coasting gap               62                 83
-Correct against ``truth.npz`` alone               98.940%            95.062%
+Links                                             132,322            127,501
+Correct                                           131,843 (99.638%)  123,273 (96.684%)
+Wrong                                             479                4,228
+Wrong, with a point that names no particle        290                281
+Links across a coasting gap                       65                 503
+Correct links across a coasting gap               63                 84
+Correct against ``truth.npz`` alone               99.366%            96.431%
 ================================================  =================  =================
 
-At both speeds every point that names no particle lies within 1.5 pixels of the frame edge, where the fit of a spot that the edge cuts is far from its centre. At 10 pixels a frame the wrong links gather at the start. Frame 1, where every track is a fresh nearest-neighbour birth, has 185 of them, and each later frame has between 16 and 107.
+At both speeds every point that names no particle lies within 1.5 pixels of the frame edge, where the fit of a spot that the edge cuts is far from its centre. At 10 pixels a frame the wrong links are spread over the run, from 8 to 35 a frame. A one-point track links only to a particle whose straight continuation is confirmed in the frame after, so the first links of a track are about as reliable as the later ones.
 
 Linking time
 ------------
 
-With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking after the first is judged, because linking 0 starts with no track and is all births. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the live tracks that the records leave, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
+With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking is judged, the update pass of the run's first frame and linking 0 included. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the model's live tracks at the start of the linking, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
 
-=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
-Linking  Cycles   Claim    Coast and  Update and  Live tracks  Port window  Births  Particles
-                  rounds   end        birth       at start                          of k+1
-=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
-0        476,554  8,183    3          468,366     0            477,005      7,382   8,172
-1        311,947  93,721   8,158      210,066     7,382        312,398      658     8,145
-2        296,590  98,117   9,335      189,136     8,040        297,027      743     8,171
-3        274,430  98,848   9,208      166,372     8,114        274,897      576     8,172
-4        254,328  98,818   9,108      146,400     8,152        254,765      496     8,183
-5        239,797  98,491   9,012      132,292     8,170        240,246      416     8,192
-=======  =======  =======  =========  ==========  ===========  ===========  ======  =========
+==========  =======  =======  =========  =======  ===========  ===========  ===========
+Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
+                     rounds   end                 at start
+==========  =======  =======  =========  =======  ===========  ===========  ===========
+first pass  19,053   0        0          19,051   0            19,447       8,159
+0           266,564  230,723  16,662     19,176   8,159        266,965      339
+1           137,551  101,821  16,627     19,100   8,172        137,945      238
+2           137,701  101,701  16,665     19,332   8,192        138,081      242
+3           137,080  101,243  16,637     19,197   8,192        137,491      215
+4           136,358  100,581  16,613     19,161   8,192        136,738      202
+5           136,694  100,817  16,611     19,263   8,192        137,086      209
+==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest judged linking is linking 1 with 311,947 cycles, and the last one, with 8,170 live tracks, takes 239,797. The update and birth pass takes most of every linking and gets shorter from one linking to the next, while the claim rounds stay near 98,000 cycles. Linking 0 is not judged, but note that it takes 476,554 cycles, almost a whole frame, because all of its 7,382 tracks are born in it.
+The longest linking is linking 0, the first of the run, with 266,564 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 137,000 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
 False peaks at a wall and a glare band
 --------------------------------------

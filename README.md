@@ -1,16 +1,16 @@
 # Arua-PTV
 
-Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset.
+Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog, version 1.0. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream, two frames behind the sensor. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset. The ID register reads 0x41505610 (version 1.0).
 
 ```
 sensor AXIS --> apv_ingest --> apv_detect --> apv_fit --> apv_pstore (ring of 4 frames)
- 4 px/clock     line buffers   4 CFAR lanes   peak FIFO      |  ^   bin lists per frame
-                column sums    local maximum  log2, divider  |  |
+ 4 px/clock     line buffers   4 CFAR lanes   peak FIFO      |  ^   packed records and bin heads
+                column sums    local maximum  log2, divider  |  |   5 registered read ports
                                                              v  |
                                apv_search (2 lanes) ---> apv_assign (claim table, 3 rounds)
                                      ^                         |
                                      |                         v
-                               apv_tracks (track table, link sequencer, births, output FIFO) --> record AXIS
+                               apv_tracks (track table, link sequencer, one-point tracks, output FIFO) --> record AXIS
 apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 ```
 
@@ -20,9 +20,11 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 - Black-level subtraction, saturation flag and 3-row column sums from two line buffers. The last row of a frame is evaluated by a zero row that may overlap the next frame.
 - Four-lane censored CFAR with leading and lagging half-windows, a censored prime block at each row start, re-priming after 9 censored cells, edge select and a 3x3 local maximum with a raster tie rule. Results depend only on the pixels, never on stalls.
 - Three-point Gaussian fit in x and y from a log2 table with interpolation, one shared radix-4 divider, and a flagged centroid fallback for saturated and border peaks. The 8,193rd and later peaks of a frame are dropped and counted.
-- A ring of four frame stores with 16x16-pixel bin lists, two open bin rows and walks clipped to the geometry.
-- Two search lanes with six jobs in flight each, a claim table with three order-independent eviction rounds, and births confirmed in the frame after next.
-- TRK, NEW, END (lost, late, stop) and end-of-batch records under host back-pressure, with a linking deadline, a late path and a stop path that flushes every track.
+- A ring of four frame stores with 16x16-pixel bin lists, two open bin rows, walks clipped to the geometry, and read ports that serve frames k+1 and k+2 in the same cycle.
+- Every detected particle that no track takes starts a one-point track and leaves as NEW in the batch of its own frame, so TRK, NEW and END records of a frame share one batch and every frame's accounting closes in it.
+- Two search lanes with twelve jobs in flight each. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
+- A coast and end pass that ends just enough coasting tracks for every particle to find a track slot, a linking deadline with a late path that still reports every particle, a skip path for long host stalls with a flagged loss of counts, and a stop path that flushes every track.
+- Storage in 71 SRAM macros of the PDK, every macro pin driven from a flop of its own column. Simulation models of the macros, written to their Liberty pins, let every top-level case run on the macros too.
 - Shadow registers committed at the start of frame, STAT counters, linking time registers and a level interrupt. The C register header is `sw/apv_regs.h`.
 
 ## Documents
@@ -36,6 +38,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/known_issues.rst` | What is missing or fails, with reasons |
 | `syn/README.rst` | Synthesis, storage and timing |
+| `syn/pnr/README.rst` | Layout in the OpenROAD flow |
 | `dv/scene/README.rst` | Scene generator and case files |
 
 ## Building and testing
@@ -46,20 +49,23 @@ The test command is:
 make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases`. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points, `make formal` the SymbiYosys proof on `apv_assign` and `make synth` synthesis and timing. The `measure-*` targets run the target measurements outside CI.
+`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases` twice, once on the behavioural RAM models and once on the SRAM macro models. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points and `make formal` the SymbiYosys proofs on `apv_assign`. Outside CI, `make synth` runs synthesis and timing, `make pnr BLOCK=<unit>` a layout, `make gls` a gate-level simulation, and the `measure-*` targets the target measurements.
 
 ## Measured results
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Fit precision | 99.9% within 1/32 pixel of the float64 estimator | 100.000% of 38,677 fits, worst 0.0229 pixel | `measure-fit-precision` |
-| Fit accuracy | RMS under 0.05 pixel | 0.0131 pixel over 25,877 fits | `measure-fit-accuracy` |
-| Fit against SciPy `curve_fit` | within 1/16 pixel | 25,709 of 25,709 fits, worst 0.0330 pixel | `measure-fit-scipy` |
-| Link correctness, 10 pixels a frame | at least 99% | 99.216% of 131,825 links (98.940% when particles centred just outside the frame count as unknown) | `measure-link` |
-| Link correctness, 20 pixels a frame | for information | 95.310% of 126,523 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles | 239,797 cycles with 8,170 tracks, worst steady linking 311,947 | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,736,032 bits | `synth` |
+| Fit precision | 99.9% within 1/32 pixel of the float64 estimator | 100.000% of 38,720 fits, worst 0.0229 pixel | `measure-fit-precision` |
+| Fit accuracy | RMS under 0.05 pixel | 0.0131 pixel over 25,887 fits | `measure-fit-accuracy` |
+| Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
+| Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
+| Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 266,564 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 137,000 with 8,192 live tracks | `measure-linktime` |
+| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,796,204 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | -241 ps with unbuffered macro pins (984 endpoints), +136 ps with macro pins as buffered loads | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | +111.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Layout | routed, no DRC, no negative slack | `apv_regs` only: routed, 0 DRC, +84.4 ps setup and +8.6 ps hold at the slow corner | `pnr BLOCK=apv_regs` |
 
-The start-up linking, in which every track is born, took 476,554 cycles and is not covered by the linking time target. See `doc/known_issues.rst` for the timing miss and the other open items.
+The block synthesizes to 306,807 standard cells and 52,380 flops (`make synth`). See `doc/known_issues.rst` for the layout and gate-level simulation that are not finished and for the other open items.
+
+The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
