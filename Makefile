@@ -65,8 +65,10 @@ help:
 	@echo "  formal      SymbiYosys proofs (dv/formal/*/formal.mk)"
 	@echo "  synth       synthesis and timing (syn/synth.mk)"
 	@echo "  measure     target measurements, outside CI (dv/measure/measure.mk)"
-	@echo "  mutants     the 30 planted faults against their tests (dv/mutants)"
+	@echo "  mutants     the planted faults of dv/mutants/mutants.tsv against their tests"
 	@echo "  coverage    line, branch and cover-point coverage (dv/coverage)"
+	@echo "  pnr         layout in the OpenROAD flow, BLOCK=<unit> for one unit (syn/pnr), outside CI"
+	@echo "  gls         gate-level simulation of the synthesized netlist (dv/gls), outside CI"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
 
 # File list

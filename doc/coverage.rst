@@ -35,51 +35,69 @@ Only cases that pass contribute. A failing case stops at ``$fatal`` and leaves n
 Cover points
 ------------
 
-The cover points sit in bind modules under ``dv/coverage/``, outside the RTL. Events that are visible at the top level are taken from the ports and the counter events of ``apv_top``. Evictions, re-priming and the edge decision have no port, so their binds name signals inside ``apv_assign``, ``apv_detect_window`` and ``apv_detect_thresh``. A rename of one of those signals breaks the coverage build, which is intended.
+The cover points sit in bind modules under ``dv/coverage/``, outside the RTL. Events that are visible at the top level are taken from the ports and the counter events of ``apv_top``. The others have no port, so their binds name signals inside ``apv_assign``, ``apv_tracks_seq``, ``apv_tracks_sweep``, ``apv_pstore_fill``, ``apv_detect_window`` and ``apv_detect_thresh``. A rename of one of those signals breaks the coverage build, which is intended.
 
-=========================  ================================================================
-Cover point                Event
-=========================  ================================================================
-``c_evict_round1`` to      A claim evicts the holder of a particle in round 1, 2 and 3
+============================  =============================================================
+Cover point                   Event
+============================  =============================================================
+``c_evict_round1`` to         A claim evicts the holder of a particle in round 1, 2 and 3
 ``c_evict_round3``
-``c_birth_refused``        A birth is refused because the track table is full
-``c_fifo_drop``            A peak is dropped because the peak FIFO is full
-``c_late_end``             An END record with reason late leaves the block
-``c_late_batch``           An EOB record with the late flag leaves the block
-``c_skipped_batch``        An EOB record with the skipped flag leaves the block
-``c_stop_end``             An END record with reason stop leaves the block
-``c_stop_batch``           An EOB record with the stop flag leaves the block
-``c_reprime``              A censoring window starts to re-prime after a run of censored
-                           cells
-``c_edge_lead``            Both halves are valid, an edge is found and the leading half is
-                           taken
-``c_edge_lag``             The same with the lagging half taken
-``c_record_backpressure``  A record beat is held while the host is not ready
-``c_zero_row_overlap``     A zero-row cell leaves ``apv_ingest`` after the next frame's start
-                           of frame and one more of its beats have been accepted
-=========================  ================================================================
+``c_one_point_won``           A claim of a one-point track takes its particle
+``c_one_point_lost``          A claim of a one-point track loses to the holder
+``c_one_point_evicted``       A claim of an established track evicts a one-point holder
+``c_victim_state_forward``    An evicted track's round state lies in the word built in the
+                              cycle before, so its merge takes that word, not the RAM read
+``c_first_frame_pass``        The update-only pass of a run's first frame finishes
+``c_first_frame_after_stop``  That pass starts after the stop batch of an earlier run
+``c_walk_cut``                A reopened frame-(k+1) slot cuts the update pass
+``c_slot_rule_end``           The coast and end pass ends a coasting track so that every
+                              unheld particle finds a free slot
+``c_slot_rule_full_table``    The same while no slot is free before the pass
+``c_one_point_end``           A one-point track that holds nothing ends with reason lost
+``c_side_partial_flush``      The end of a frame writes a partly filled word of record side
+                              bits
+``c_head_partial_word``       A bin row whose width is not a multiple of four bins writes its
+                              last, partly filled word of heads
+``c_counts_lost``             A batch goes out whose frame counts have left the history
+``c_fifo_drop``               A peak is dropped because the peak FIFO is full
+``c_late_end``                An END record with reason late leaves the block
+``c_late_batch``              An EOB record with the late flag leaves the block
+``c_skipped_batch``           An EOB record with the skipped flag leaves the block
+``c_stop_end``                An END record with reason stop leaves the block
+``c_stop_batch``              An EOB record with the stop flag leaves the block
+``c_reprime``                 A censoring window starts to re-prime after a run of censored
+                              cells
+``c_edge_lead``               Both halves are valid, an edge is found and the leading half is
+                              taken
+``c_edge_lag``                The same with the lagging half taken
+``c_record_backpressure``     A record beat is held while the host is not ready
+``c_zero_row_overlap``        A zero-row cell leaves ``apv_ingest`` after the next frame's
+                              start of frame and one more of its beats have been accepted
+============================  =============================================================
+
+A particle refused for want of a track slot has no cover point. The coast and end pass leaves a free slot for every unheld particle because ``MAX_TRACKS`` equals ``MAX_PARTICLES``, so the refusal arm of ``apv_tracks_update`` is excluded and the case ``track_table_full`` shows the slot rule at work on a full table instead.
 
 Results
 -------
 
-These figures were produced by ``make coverage`` with 8 jobs. The coverage build took 55 s, and the 43 cases with the report took 104 s, of which 81 s are the ``over_cap`` case alone, so the whole target took 2 minutes 40 seconds. On the same machine under load from other builds, the target took up to 7 minutes 36 seconds.
+These figures were produced by ``make coverage JOBS=2`` on a shared machine that was running other builds at the same time. The coverage build took 64 s, and the 59 cases with the report took 307 s, of which 187 s are the ``crowded_frame_gaps`` case alone, so the whole target took 6 minutes 11 seconds. The longest case bounds the target from below whatever the number of jobs. An earlier run with 3 jobs under heavier load took 8 minutes 23 seconds.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
 =========  ====================  =====================
-assign     154 of 154, 100.0%    54 of 54, 100.0%
-common     25 of 25, 100.0%      120 of 120, 100.0%
-detect     428 of 428, 100.0%    116 of 116, 100.0%
-fit        381 of 387, 98.4%     102 of 104, 98.1%
-ingest     187 of 187, 100.0%    64 of 64, 100.0%
-pstore     234 of 234, 100.0%    60 of 60, 100.0%
-regs       185 of 218, 84.9%     45 of 48, 93.8%
-search     685 of 691, 99.1%     199 of 202, 98.5%
-tracks     866 of 870, 99.5%     247 of 250, 98.8%
-total      3145 of 3194, 98.5%   1007 of 1018, 98.9%
+assign     213 of 213, 100.0%    60 of 60, 100.0%
+common     64 of 64, 100.0%      222 of 224, 99.1%
+detect     433 of 433, 100.0%    116 of 116, 100.0%
+fit        379 of 385, 98.4%     98 of 100, 98.0%
+ingest     206 of 206, 100.0%    70 of 70, 100.0%
+pstore     294 of 294, 100.0%    70 of 70, 100.0%
+regs       190 of 226, 84.1%     46 of 50, 92.0%
+search     675 of 682, 99.0%     205 of 208, 98.6%
+tracks     940 of 953, 98.6%     272 of 282, 96.5%
+total      3394 of 3456, 98.2%   1159 of 1180, 98.2%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 95.1%. Every one of the 15 cover points is hit, so ``make coverage`` passes. The fewest hits are 7, for ``c_evict_round3`` and for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 95.3%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 3, for ``c_walk_cut``, which only the case ``host_stall_cut_walk`` reaches, and 8, for ``c_first_frame_after_stop`` and ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
@@ -100,23 +118,26 @@ ingest, zero-row black level and   Unreachable. A start-of-frame beat that also 
 frame bit taken from a new frame   frame needs a frame of one beat.
 tracks, r1 and r2 squared          Unreachable. The register block limits their exponent
 saturation                         to 2, so the square is at most 57,600.
-tracks, rb squared saturation      Unreachable. The exponent is limited to 4, so the
-                                   square is at most 921,600, under the 20-bit limit.
-tracks, EOB link drop saturation   Unreachable. The unlinked count is at most the 8,192
-                                   particles of one frame.
+tracks, rb squared saturation      Unreachable. The register block corrects rb above 24
+                                   pixels, so the square is at most 589,824, under the
+                                   20-bit limit.
+tracks, particle refused for want  Unreachable, as explained under the cover points. The
+of a slot (three lines)            ``if`` line and the two lines of its body are listed.
 =================================  =====================================================
 
 Misses
 ------
 
-The 49 missed lines and 11 missed branches fall into three groups.
+The 62 missed lines and 21 missed branches fall into three groups.
 
-Not measurable with Verilator 5.052. A branch whose body returns from a function is never counted, and neither is a ``case`` item that returns. This was checked on a small module in which the same function written with a result variable counts correctly. It accounts for 38 of the 49 missed lines: the correction functions and the read multiplexer of ``apv_regs`` and the position clamp of ``apv_fit``. The cases ``illegal_register_values`` and ``register_map_access`` write illegal values and read registers back, and they pass, but the figure cannot show which arms they took. These lines are counted as misses rather than excluded, and they will count once the functions assign a result variable and return it at the end.
+Not measurable with Verilator 5.052. A branch whose body returns from a function is never counted, and neither is a ``case`` item that returns. This was checked on a small module in which the same function written with a result variable counts correctly. It accounts for the correction functions and the read multiplexer of ``apv_regs``, the position clamp of ``apv_fit`` and the row width function of ``apv_search_step``. The cases ``illegal_register_values`` and ``register_map_access`` write illegal values and read registers back, and they pass, but the figure cannot show which arms they took. These lines are counted as misses rather than excluded.
 
 Paths that no case reaches yet:
 
-- A stop that arrives while a linking is in its late pass (``apv_tracks_seq``, ``SEQ_LATE`` going to ``SEQ_STOP``). A case would stop the run while the host holds the record stream long enough for the last linking to reach its deadline.
-- A fallback peak or a stop entry that reaches the fitter while its job slot is busy (``apv_fit``, the ``else`` arms of ``job_free``). A case would need saturated or border peaks close together in raster order.
-- The birth skid buffer of ``apv_search``, which holds a birth result while the track unit is not ready.
+- A first frame of a run whose slot is overwritten before its update-only pass starts (``apv_tracks_seq``), which needs a host stall of several frames at the start of a run, and the count of such a frame taken from the history.
+- A linking given up while searches handed out before the deadline are still draining (``apv_tracks_seq``, the drain count and the skip that follows it), and the flush of the distance pipeline that goes with it (``apv_search_dist``).
+- A fallback peak or a stop entry that reaches the fitter while its job slot is busy (``apv_fit``, the ``else`` arms of ``job_free``).
+- A search job whose rank is at or above the candidate count of its track (``apv_search_step``), and a search box that ends on its last bin row (``CTX_DRAIN``).
+- The skid buffer of the search lane requests and of the search claim output holding an entry for a second cycle (``apv_skid``).
 
 Saturation that only a very long run reaches: the 32-bit STAT counters, the 32-bit linking cycle counters and a track age of 4,095 frames. The age can be reached by a case of about 4,100 small frames. The counters would need a way to preload them, which the RTL does not have.

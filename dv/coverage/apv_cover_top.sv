@@ -64,8 +64,8 @@ module apv_cover_top
     end
   end
 
-  c_birth_refused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_tracks.drop_table);
+  c_counts_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_tracks.acct_lost);
 
   c_fifo_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_fit.drop_fifo != '0);

@@ -2,6 +2,7 @@
 # Mutant draw
 
 import argparse
+import fnmatch
 import hashlib
 import random
 import re
@@ -253,15 +254,61 @@ def candidates_of(path, unit):
     return rows
 
 
-def all_candidates():
+def drawable(path):
+    first = path.read_text().split("\n", 1)[0].lower()
+    return not path.name.endswith("_pkg.sv") and "generated" not in first
+
+
+def all_candidates(patterns):
+    """Candidate lines of every unit, or of the files that match the patterns."""
     rows = []
-    for unit in UNITS:
-        for path in sorted((SOURCE / "rtl" / unit).glob("*.sv")):
-            first = path.read_text().split("\n", 1)[0].lower()
-            if path.name.endswith("_pkg.sv") or "generated" in first:
-                continue
-            rows.extend(candidates_of(path, unit))
+    if not patterns:
+        for unit in UNITS:
+            for path in sorted((SOURCE / "rtl" / unit).glob("*.sv")):
+                if drawable(path):
+                    rows.extend(candidates_of(path, unit))
+        return rows
+    for path in sorted((SOURCE / "rtl").rglob("*.sv")):
+        name = str(path.relative_to(SOURCE))
+        if drawable(path) and any(fnmatch.fnmatch(name, pattern) for pattern in patterns):
+            rows.extend(candidates_of(path, path.parent.name))
     return rows
+
+
+def changed_lines(revision, file):
+    """Line numbers of the work tree's text that differ from the revision."""
+    result = subprocess.run(["git", "diff", "--no-color", "-U0", revision, "--", file],
+                            cwd=SOURCE, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        sys.exit(f"draw: git diff {revision} -- {file} failed: {result.stderr.strip()}")
+    if not result.stdout:
+        listed = subprocess.run(["git", "cat-file", "-e", f"{revision}:{file}"], cwd=SOURCE,
+                                capture_output=True, check=False)
+        if listed.returncode != 0:
+            return None
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(first, first + count))
+    return lines
+
+
+def restrict(candidates, match, revision):
+    """Keep the lines whose text matches and, with a revision, that changed since it."""
+    kept = []
+    changed = {}
+    for unit, file, line, kind in candidates:
+        text = (SOURCE / file).read_text().splitlines()[line - 1]
+        if match and not re.search(match, text):
+            continue
+        if revision:
+            if file not in changed:
+                changed[file] = changed_lines(revision, file)
+            # A file that the revision does not hold is new as a whole
+            if changed[file] is not None and line not in changed[file]:
+                continue
+        kept.append((unit, file, line, kind))
+    return kept
 
 
 def random_source(seed, path):
@@ -320,20 +367,23 @@ def mutate(seed, file, line):
 
 
 def read_table():
+    """Rows, seeds drawn so far and the ids each draw named, since a row can leave the table."""
     if not TABLE.exists():
-        return [], []
+        return [], [], []
     seeds = []
+    drawn_ids = []
     rows = []
     for text in TABLE.read_text().splitlines():
         if text.startswith("# draw "):
             seeds.append(text.split()[2])
+            drawn_ids += [int(number) for number in re.findall(r"\bM(\d+)\b", text)]
         if text.startswith("#") or not text.strip():
             continue
         fields = text.split("\t")
         if fields[0] == "id":
             continue
         rows.append(dict(zip(COLUMNS, fields)))
-    return seeds, rows
+    return seeds, rows, drawn_ids
 
 
 def main():
@@ -346,42 +396,68 @@ def main():
                         help="folder for the candidate list and random source")
     parser.add_argument("--source", default=str(ROOT),
                         help="tree whose rtl/ is drawn from, the work tree by default")
+    parser.add_argument("--files", nargs="+", default=[],
+                        help="draw only from these files, shell patterns under rtl/")
+    parser.add_argument("--match", default="",
+                        help="draw only lines whose text matches this regular expression")
+    parser.add_argument("--changed-since", default="",
+                        help="draw only lines changed since this git revision")
+    parser.add_argument("--test", default="",
+                        help="test target of every row, needed for files outside the units")
+    parser.add_argument("--list", action="store_true",
+                        help="print the candidate lines and stop, drawing nothing")
     args = parser.parse_args()
     global SOURCE
     SOURCE = Path(args.source).resolve()
 
     # Read what earlier draws took
-    seeds, rows = read_table()
+    seeds, rows, drawn_ids = read_table()
     if args.seed in seeds:
         sys.exit(f"draw: seed {args.seed} was drawn already")
     taken = {(row["file"], int(row["line"])) for row in rows}
     taken |= {(row["file"], row["old"]) for row in rows}
 
     # Collect and shuffle the candidate lines
-    candidates = all_candidates()
+    candidates = all_candidates(args.files)
     candidates = [row for row in candidates
                   if (row[1], (SOURCE / row[1]).read_text().splitlines()[row[2] - 1].strip())
                   not in taken]
-    print(f"draw: {len(candidates)} candidate lines in {len(UNITS)} units, seed {args.seed}")
-    for unit in UNITS:
+    candidates = restrict(candidates, args.match, args.changed_since)
+    order_of = {unit: index for index, unit in enumerate(UNITS)}
+    units = sorted({row[0] for row in candidates}, key=lambda unit: (order_of.get(unit, 99), unit))
+    missing = [unit for unit in units if unit not in UNITS and not args.test]
+    if missing:
+        sys.exit(f"draw: no test target for {' '.join(missing)}, name one with --test")
+    print(f"draw: {len(candidates)} candidate lines in {len(units)} units, seed {args.seed}")
+    for unit in units:
         control = sum(1 for row in candidates if row[0] == unit and row[3] == "control")
         datapath = sum(1 for row in candidates if row[0] == unit and row[3] == "datapath")
         print(f"draw: {unit:8s} {control:4d} control, {datapath:4d} datapath")
+    if args.list:
+        for unit, file, line, kind in candidates:
+            text = (SOURCE / file).read_text().splitlines()[line - 1].strip()
+            print(f"draw: {file}:{line} {kind:8s} {text}")
+        return
     order = shuffle(candidates, args.seed, Path(args.work))
 
     # Take lines and pick a fault for each
     chosen = pick(order, args.count, args.control, args.per_unit, taken)
-    chosen.sort(key=lambda row: (list(UNITS).index(row[0]), row[1], row[2]))
-    first = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    chosen.sort(key=lambda row: (units.index(row[0]), row[1], row[2]))
+    first = max([int(row["id"][1:]) for row in rows] + drawn_ids, default=0) + 1
     added = []
     for offset, (unit, file, line, kind) in enumerate(chosen):
         operator, old, new = mutate(args.seed, file, line)
         added.append({"id": f"M{first + offset:02d}", "unit": unit, "file": file,
                       "line": str(line), "class": kind, "operator": operator, "old": old,
-                      "new": new, "test": UNITS[unit], "status": "drawn"})
+                      "new": new, "test": args.test or UNITS[unit], "status": "drawn"})
 
-    # Append to the table
-    text = f"# draw {args.seed} added {added[0]['id']} to {added[-1]['id']}\n"
+    # Append to the table, naming the restriction so that the draw can be repeated
+    limits = [f"files {' '.join(args.files)}" if args.files else "",
+              f"lines matching '{args.match}'" if args.match else "",
+              f"lines changed since {args.changed_since}" if args.changed_since else ""]
+    limits = ", ".join(limit for limit in limits if limit)
+    text = f"# draw {args.seed} added {added[0]['id']} to {added[-1]['id']}"
+    text += f" from {limits}\n" if limits else "\n"
     if not TABLE.exists():
         text += "\t".join(COLUMNS) + "\n"
     text += "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in added)

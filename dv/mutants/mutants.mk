@@ -1,7 +1,7 @@
 # Mutant runs
 
 # Units whose own tests pass, so their rows run in CI
-MUTANT_UNITS ?= ingest detect fit pstore search assign tracks regs
+MUTANT_UNITS ?= ingest detect fit pstore search assign tracks regs common
 MUTANT_IDS ?=
 
 .PHONY: mutants

@@ -210,7 +210,7 @@ def prove(folder, row, timeout):
     return f"{tool[0]} {config.name}", passed
 
 
-def run_row(row, work, timeout):
+def run_row(row, work, timeout, proof_timeout):
     folder = work / row["id"]
     make_scratch(folder)
     shutil.copytree(folder / "rtl", folder / "gold" / "rtl")
@@ -234,7 +234,7 @@ def run_row(row, work, timeout):
     # A survivor with a proof config is equivalent only while that proof passes
     if result == "survived":
         start = time.monotonic()
-        proof = prove(folder, row, timeout)
+        proof = prove(folder, row, proof_timeout)
         seconds += time.monotonic() - start
         if proof:
             name, passed = proof
@@ -258,6 +258,8 @@ def main():
     parser.add_argument("--build", default=os.environ.get("BUILD", str(ROOT / "build")))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock seconds per equivalence proof")
     parser.add_argument("--units", default="", help="units whose rows run, all by default")
     parser.add_argument("--results", default="", help="results file, BUILD/mutants/results.tsv")
     parser.add_argument("--source", default=str(ROOT),
@@ -295,13 +297,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         base_futures = {pool.submit(run_baseline, test, work, args.timeout, False): test
                         for test in tests}
-        row_futures = [pool.submit(run_row, row, work, args.timeout) for row in selected]
+        row_futures = [pool.submit(run_row, row, work, args.timeout, args.proof_timeout)
+                       for row in selected]
         for future in concurrent.futures.as_completed(base_futures):
             test = base_futures[future]
             passed, how, seconds = future.result()
             baselines[test] = passed
             state = "passed" if passed else f"FAILED ({how})"
             print(f"mutants: baseline {test} {state} ({seconds:.0f} s)", flush=True)
+        # A kill found only by the whole target needs that target's own baseline, which
+        # starts as soon as the first such kill comes in, so that it overlaps the other rows
+        whole_futures = {}
         for done, future in enumerate(concurrent.futures.as_completed(row_futures), 1):
             row, result, how, seconds, moved = future.result()
             if result == "survived" and row["id"] in waivers:
@@ -310,11 +316,10 @@ def main():
             where = f", {moved}" if moved else ""
             print(f"[{done}/{len(selected)}] {row['id']} {result} ({row['test']}{where}, "
                   f"{seconds:.0f} s) {how}".rstrip(), flush=True)
+            if how.endswith("(whole target)") and row["test"] not in whole_futures.values():
+                whole_futures[pool.submit(run_baseline, row["test"], work, args.timeout,
+                                          True)] = row["test"]
 
-        # A kill found only by the whole target needs that target's own baseline
-        whole = sorted({item[0]["test"] for item in outcomes if item[2].endswith("(whole target)")})
-        whole_futures = {pool.submit(run_baseline, test, work, args.timeout, True): test
-                         for test in whole}
         for future in concurrent.futures.as_completed(whole_futures):
             test = whole_futures[future]
             passed, how, seconds = future.result()
