@@ -39,6 +39,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 | `doc/known_issues.rst` | What is missing or fails, with reasons |
 | `syn/README.rst` | Synthesis, storage and timing |
 | `syn/pnr/README.rst` | Layout in the OpenROAD flow |
+| `dv/gls/README.rst` | Gate-level simulation of the synthesized netlist |
 | `dv/scene/README.rst` | Scene generator and case files |
 
 ## Building and testing
@@ -66,6 +67,6 @@ make lint test elab mutants coverage formal
 | Timing at 480 MHz, slow corner | no negative slack | +111.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | `apv_regs` only: routed, 0 DRC, +84.4 ps setup and +8.6 ps hold at the slow corner | `pnr BLOCK=apv_regs` |
 
-The block synthesizes to 306,807 standard cells and 52,380 flops (`make synth`). See `doc/known_issues.rst` for the layout and gate-level simulation that are not finished and for the other open items.
+The block synthesizes to 306,807 standard cells and 52,380 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
