@@ -1,6 +1,6 @@
 # Arua-PTV
 
-Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog, version 1.0. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream, two frames behind the sensor. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset. The ID register reads 0x41505610 (version 1.0).
+Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog, version 1.0. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream, two frames behind the sensor. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset. The ID register reads 0x41505610 (version 1.0). A release also needs the layout of every block to pass `make pnr`, and that is not finished (see `doc/known_issues.rst`).
 
 ```
 sensor AXIS --> apv_ingest --> apv_detect --> apv_fit --> apv_pstore (ring of 4 frames)
