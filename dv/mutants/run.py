@@ -35,6 +35,17 @@ QUICK = {
         "TRACKS_UNIT_STOP_LATE_SEEDS=41"]),
 }
 
+# Rows of the RAM wrappers change the macro branch, which only a macro build elaborates, so
+# their quick run is the macro configuration of the unit test
+QUICK_BY_UNIT = {
+    ("common", "unit-pstore"): ("unit-pstore", ["PSTORE_CONFIGS=macros"]),
+}
+
+
+def quick_plan(row):
+    """Target and settings of a row's quick run."""
+    return QUICK_BY_UNIT.get((row["unit"], row["test"]), QUICK[row["test"]])
+
 SCRATCH_MAKEFILE = """\
 BUILD ?= build
 PYTHON ?= python3
@@ -220,7 +231,7 @@ def run_row(row, work, timeout, proof_timeout):
     moved = f"line {number}" if number != int(row["line"]) else ""
 
     # Run the quick settings, then the whole target before calling it a survivor
-    target, settings = QUICK[row["test"]]
+    target, settings = quick_plan(row)
     run = run_make(folder, target, settings, timeout, folder / "quick.log")
     result, how = decide(folder, run)
     seconds = run["seconds"]
@@ -243,11 +254,13 @@ def run_row(row, work, timeout, proof_timeout):
     return row, result, how, seconds, moved
 
 
-def run_baseline(test, work, timeout, whole):
-    folder = work / f"baseline-{test}{'-whole' if whole else ''}"
+def run_baseline(plan, work, timeout):
+    """Run one target with its settings on the unmutated tree."""
+    target, settings = plan
+    name = "-".join([target] + [setting.split("=")[1].replace(" ", "_") for setting in settings])
+    folder = work / f"baseline-{name}"
     make_scratch(folder)
-    target, settings = (test, []) if whole else QUICK[test]
-    run = run_make(folder, target, settings, timeout, folder / "run.log")
+    run = run_make(folder, target, list(settings), timeout, folder / "run.log")
     result, how = decide(folder, run)
     return result == "survived", how or result, run["seconds"]
 
@@ -287,24 +300,26 @@ def main():
     unknown = [test for test in {row["test"] for row in selected} if test not in QUICK]
     if unknown:
         sys.exit(f"mutants: no settings for test targets {' '.join(unknown)}")
-    tests = sorted({row["test"] for row in selected})
-    print(f"mutants: {len(selected)} rows, {len(tests)} baselines, {args.jobs} jobs, "
+    plans = {row["id"]: (quick_plan(row)[0], tuple(quick_plan(row)[1])) for row in selected}
+    quick_plans = sorted(set(plans.values()))
+    print(f"mutants: {len(selected)} rows, {len(quick_plans)} baselines, {args.jobs} jobs, "
           f"copies of {SOURCE} in {work}", flush=True)
 
     # Run the unmutated baselines beside the rows
     outcomes = []
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        base_futures = {pool.submit(run_baseline, test, work, args.timeout, False): test
-                        for test in tests}
+        base_futures = {pool.submit(run_baseline, plan, work, args.timeout): plan
+                        for plan in quick_plans}
         row_futures = [pool.submit(run_row, row, work, args.timeout, args.proof_timeout)
                        for row in selected]
         for future in concurrent.futures.as_completed(base_futures):
-            test = base_futures[future]
+            plan = base_futures[future]
             passed, how, seconds = future.result()
-            baselines[test] = passed
+            baselines[plan] = passed
             state = "passed" if passed else f"FAILED ({how})"
-            print(f"mutants: baseline {test} {state} ({seconds:.0f} s)", flush=True)
+            print(f"mutants: baseline {' '.join([plan[0], *plan[1]])} {state} ({seconds:.0f} s)",
+                  flush=True)
         # A kill found only by the whole target needs that target's own baseline, which
         # starts as soon as the first such kill comes in, so that it overlaps the other rows
         whole_futures = {}
@@ -316,23 +331,26 @@ def main():
             where = f", {moved}" if moved else ""
             print(f"[{done}/{len(selected)}] {row['id']} {result} ({row['test']}{where}, "
                   f"{seconds:.0f} s) {how}".rstrip(), flush=True)
-            if how.endswith("(whole target)") and row["test"] not in whole_futures.values():
-                whole_futures[pool.submit(run_baseline, row["test"], work, args.timeout,
-                                          True)] = row["test"]
+            whole = (row["test"], ())
+            if how.endswith("(whole target)"):
+                plans[row["id"]] = whole
+                if whole not in whole_futures.values() and whole not in baselines:
+                    whole_futures[pool.submit(run_baseline, whole, work, args.timeout)] = whole
 
         for future in concurrent.futures.as_completed(whole_futures):
-            test = whole_futures[future]
+            plan = whole_futures[future]
             passed, how, seconds = future.result()
-            baselines[test] = baselines[test] and passed
+            baselines[plan] = passed
             state = "passed" if passed else f"FAILED ({how})"
-            print(f"mutants: baseline {test}, whole target, {state} ({seconds:.0f} s)", flush=True)
+            print(f"mutants: baseline {plan[0]}, whole target, {state} ({seconds:.0f} s)",
+                  flush=True)
 
     # Rows of a failing baseline prove nothing
     final = []
     for row, result, how, seconds, moved in outcomes:
-        if not baselines.get(row["test"], False) and result in ("killed", "survived",
-                                                                 "equivalent"):
-            result, how = "undecided", f"baseline of {row['test']} failed"
+        plan = plans[row["id"]]
+        if not baselines.get(plan, False) and result in ("killed", "survived", "equivalent"):
+            result, how = "undecided", f"baseline of {' '.join([plan[0], *plan[1]])} failed"
         final.append((row, result, how, seconds, moved))
     final.sort(key=lambda item: item[0]["id"])
     with open(results_path, "w") as results:
