@@ -260,54 +260,38 @@ module apv_tracks_tb
     end
   endtask
 
-  // Candidates of an established track, from the Established search and Keys rules
-  task automatic established_list(
-      input int fk1, input int n1, input int fk2, input int n2, input longint px, input longint py,
-      input longint vx, input longint vy, input longint r1sq, input longint r2sq,
-      input int max_cand, output int count, output int part[4], output longint key[4]);
-    longint q1x, q1y, d, best, q2x, q2y;
-    int     cand  [4];
-    longint cand_d[4];
-    int     n;
-    q1x = px + vx;
-    q1y = py + vy;
-    n   = 0;
-
-    // Keep the max_cand nearest by (dist2, index)
-    for (int i = 0; i < n1; i++) begin
-      d = dist2(fr_x[fk1][i], fr_y[fk1][i], q1x, q1y);
-      if (d <= r1sq) begin
-        int pos;
-        pos = n;
-        while (pos > 0 && (cand_d[pos-1] > d || (cand_d[pos-1] == d && cand[pos-1] > i))) begin
-          if (pos < max_cand) begin
-            cand[pos]   = cand[pos-1];
-            cand_d[pos] = cand_d[pos-1];
-          end
-          pos--;
-        end
-        if (pos < max_cand) begin
-          cand[pos]   = i;
-          cand_d[pos] = d;
-          if (n < max_cand) n++;
-        end
+  // Insert particle i at distance d into a list kept by (dist2, index), at most limit long
+  task automatic keep_nearest(inout int index[8], inout longint distance[8], inout int n,
+                              input int limit, input int i, input longint d);
+    int pos;
+    pos = n;
+    while (pos > 0 && (distance[pos-1] > d || (distance[pos-1] == d && index[pos-1] > i))) begin
+      if (pos < limit) begin
+        index[pos] = index[pos-1];
+        distance[pos] = distance[pos-1];
       end
+      pos--;
     end
-
-    // Key each candidate by its frame-(k+2) miss
-    for (int c = 0; c < n; c++) begin
-      q2x  = 3 * fr_x[fk1][cand[c]] - 2 * px - vx;
-      q2y  = 3 * fr_y[fk1][cand[c]] - 2 * py - vy;
-      best = -1;
-      for (int j = 0; j < n2; j++) begin
-        d = dist2(fr_x[fk2][j], fr_y[fk2][j], q2x, q2y);
-        if (d <= r2sq && (best < 0 || d < best)) best = d;
-      end
-      part[c] = cand[c];
-      key[c]  = (best >= 0) ? best : NO_MATCH_KEY + cand_d[c];
+    if (pos < limit) begin
+      index[pos] = i;
+      distance[pos] = d;
+      if (n < limit) n++;
     end
+  endtask
 
-    // Order by (key, index)
+  // Smallest dist2 of a frame particle within r2 of a point, or -1
+  function automatic longint nearest_miss(int fk2, int n2, longint qx, longint qy, longint r2sq);
+    longint best, d;
+    best = -1;
+    for (int j = 0; j < n2; j++) begin
+      d = dist2(fr_x[fk2][j], fr_y[fk2][j], qx, qy);
+      if (d <= r2sq && (best < 0 || d < best)) best = d;
+    end
+    return best;
+  endfunction
+
+  // Order a candidate list by (key, index)
+  task automatic sort_by_key(input int n, inout int part[4], inout longint key[4]);
     for (int a = 1; a < n; a++) begin
       for (int b = a; b > 0; b--) begin
         if (key[b-1] > key[b] || (key[b-1] == key[b] && part[b-1] > part[b])) begin
@@ -322,6 +306,37 @@ module apv_tracks_tb
         end
       end
     end
+  endtask
+
+  // Candidates of an established track, from the Established search and Keys rules
+  task automatic established_list(
+      input int fk1, input int n1, input int fk2, input int n2, input longint px, input longint py,
+      input longint vx, input longint vy, input longint r1sq, input longint r2sq,
+      input int max_cand, output int count, output int part[4], output longint key[4]);
+    longint q1x, q1y, d, best, q2x, q2y;
+    int     cand  [8];
+    longint cand_d[8];
+    int     n;
+    q1x = px + vx;
+    q1y = py + vy;
+    n   = 0;
+
+    // Keep the max_cand nearest by (dist2, index)
+    for (int i = 0; i < n1; i++) begin
+      d = dist2(fr_x[fk1][i], fr_y[fk1][i], q1x, q1y);
+      if (d <= r1sq) keep_nearest(cand, cand_d, n, max_cand, i, d);
+    end
+
+    // Key each candidate by its frame-(k+2) miss
+    for (int c = 0; c < n; c++) begin
+      q2x = 3 * fr_x[fk1][cand[c]] - 2 * px - vx;
+      q2y = 3 * fr_y[fk1][cand[c]] - 2 * py - vy;
+      best = nearest_miss(fk2, n2, q2x, q2y, r2sq);
+      part[c] = cand[c];
+      key[c] = (best >= 0) ? best : NO_MATCH_KEY + cand_d[c];
+    end
+
+    sort_by_key(n, part, key);
     count = n;
   endtask
 
@@ -339,22 +354,7 @@ module apv_tracks_tb
     // Take the 8 nearest within rb, by (dist2, index)
     for (int i = 0; i < n1; i++) begin
       d = dist2(fr_x[fk1][i], fr_y[fk1][i], px, py);
-      if (d <= rbsq) begin
-        int pos;
-        pos = n;
-        while (pos > 0 && (near_d[pos-1] > d || (near_d[pos-1] == d && near[pos-1] > i))) begin
-          if (pos < 8) begin
-            near[pos]   = near[pos-1];
-            near_d[pos] = near_d[pos-1];
-          end
-          pos--;
-        end
-        if (pos < 8) begin
-          near[pos]   = i;
-          near_d[pos] = d;
-          if (n < 8) n++;
-        end
-      end
+      if (d <= rbsq) keep_nearest(near, near_d, n, 8, i, d);
     end
 
     // Keep the first max_cand whose straight continuation finds a frame-(k+2) particle, keyed
@@ -364,11 +364,7 @@ module apv_tracks_tb
       longint best;
       ex   = 2 * fr_x[fk1][near[c]] - px;
       ey   = 2 * fr_y[fk1][near[c]] - py;
-      best = -1;
-      for (int j = 0; j < n2; j++) begin
-        d = dist2(fr_x[fk2][j], fr_y[fk2][j], ex, ey);
-        if (d <= r2sq && (best < 0 || d < best)) best = d;
-      end
+      best = nearest_miss(fk2, n2, ex, ey, r2sq);
       if (best >= 0) begin
         part[count] = near[c];
         key[count]  = ONE_POINT_KEY + best;
@@ -376,21 +372,7 @@ module apv_tracks_tb
       end
     end
 
-    // Order by (key, index)
-    for (int a = 1; a < count; a++) begin
-      for (int b = a; b > 0; b--) begin
-        if (key[b-1] > key[b] || (key[b-1] == key[b] && part[b-1] > part[b])) begin
-          int tp;
-          longint tk;
-          tp = part[b];
-          part[b] = part[b-1];
-          part[b-1] = tp;
-          tk = key[b];
-          key[b] = key[b-1];
-          key[b-1] = tk;
-        end
-      end
-    end
+    sort_by_key(count, part, key);
   endtask
 
   // Records as the interface specification lays them out
