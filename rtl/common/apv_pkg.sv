@@ -45,7 +45,7 @@ package apv_pkg;
 
   // Peak FIFO and store
   localparam int unsigned PEAK_FIFO_PEAKS = 640;
-  localparam int unsigned PEAK_FIFO_DEPTH = 644;
+  localparam int unsigned PEAK_FIFO_DEPTH = 680;
   localparam int unsigned PS_READ_LATENCY = 4;
   localparam int unsigned LOOKUP_LATENCY = 3;
 

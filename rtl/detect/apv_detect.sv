@@ -290,6 +290,21 @@ module apv_detect
       stop_fire && result_valid |-> result_eof && !result_sof)
   else $error("apv_detect run end beside entries of a later frame");
 
+  logic [BEAT_W-1:0] last_beat_r;
+
+  // Keep the beat of the last cells to check row order
+  always_ff @(posedge i_clk) begin
+    if (i_cells_valid) begin
+      last_beat_r <= i_cells.beat;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cells_valid |-> i_cells.row_first == (i_cells.beat == '0)
+                     && (i_cells.row_first || (i_cells.beat == last_beat_r + 1'b1)))
+  else $error("apv_detect cells beats out of row order");
+
   a_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cells_valid |-> (i_cells.beat < BEAT_W'(MAX_WIDTH / LANES)))

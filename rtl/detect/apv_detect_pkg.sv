@@ -32,8 +32,9 @@ package apv_detect_pkg;
   localparam int unsigned STOP_DEPTH = 4;
   localparam int unsigned STOP_COUNT_W = 3;
 
-  // Match the three cycles from a start of frame at ingest to the cells beat issued with it
-  localparam int unsigned STOP_DELAY = 3;
+  // Match the three cycles from a start of frame at ingest to the cells beat issued with it,
+  // less the cycle of the run end register in ingest
+  localparam int unsigned STOP_DELAY = 2;
 
   // Run and re-prime counters of the censoring pass
   localparam int unsigned RUN_W = 4;

@@ -12,7 +12,8 @@ module apv_fit
     output logic              o_out_valid,
     input  logic              i_out_ready,
     output fit_out_t          o_out,
-    output stat_evt_t         o_stat
+    output stat_evt_t         o_stat,
+    output logic              o_frame_room
 );
 
   localparam int unsigned LOG_W = 12;
@@ -90,7 +91,7 @@ module apv_fit
   logic signed  [    OPERAND_W-1:0]            job_den_x_nxt;
   logic signed  [    OPERAND_W-1:0]            job_num_y_nxt;
   logic signed  [    OPERAND_W-1:0]            job_den_y_nxt;
-  /* verilator lint_off UNUSEDSIGNAL */  // border and frame bit end in the fallback flag
+  /* verilator lint_off UNUSEDSIGNAL */  // the job keeps neither the border flag nor the frame bit
   peak_t                                       job_peak_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -136,7 +137,8 @@ module apv_fit
       .o_head       (head),
       .i_head_pop   (head_pop),
       .o_peaks      (fifo_peaks),
-      .o_drops      (fifo_drops)
+      .o_drops      (fifo_drops),
+      .o_frame_room (o_frame_room)
   );
 
   assign head_peak = peak_t'(head.payload);
@@ -494,6 +496,17 @@ module apv_fit
   a_div_start_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> div_ready)
   else $error("apv_fit divider started while busy");
+
+  a_job_load_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_load |-> job_free)
+  else $error("apv_fit job loaded over one not yet taken");
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   job_valid_r && !job_take |=> job_valid_r && $stable(
+      {job_kind_r, job_payload_r, job_num_x_r, job_den_x_r, job_num_y_r, job_den_y_r}
+  ))
+  else $error("apv_fit job changed before the back took it");
 
   a_log_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

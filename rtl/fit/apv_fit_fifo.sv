@@ -15,7 +15,8 @@ module apv_fit_fifo
     output fifo_entry_t       o_head,
     input  logic              i_head_pop,
     output logic        [1:0] o_peaks,
-    output logic        [1:0] o_drops
+    output logic        [1:0] o_drops,
+    output logic              o_frame_room
 );
 
   localparam int unsigned BANK_DEPTH = DEPTH / 2;
@@ -28,6 +29,11 @@ module apv_fit_fifo
   localparam int unsigned HEADS = 3;
   // Count the head queue one bit wider than needed to keep its bound check meaningful
   localparam int unsigned HEADS_W = $clog2(HEADS + 1) + 1;
+  // A frame accepted at ingest leaves at most 20 markers still to come: start, end and run end
+  // of up to six frames in ingest and detection, and two in the detection queue. Ingest takes a
+  // new frame only while the fill is at most ROOM_LIMIT, so markers never find the FIFO full.
+  localparam int unsigned FLIGHT_MARKERS = 20;
+  localparam int unsigned ROOM_LIMIT = PEAKS + 8;
 
   // Pointers are a bank select and a bank address, so entry 2a+b sits in bank b at address a
   logic                                           wr_bank_r;
@@ -35,6 +41,8 @@ module apv_fit_fifo
   logic                                           rd_bank_r;
   logic        [BANK_ADDR_W-1:0]                  rd_addr_r;
   logic        [     FILL_W-1:0]                  fill_r;
+  logic        [     FILL_W-1:0]                  fill_nxt;
+  logic                                           frame_room_r;
   logic        [     FILL_W-1:0]                  stored_r;
   logic        [     DROP_W-1:0]                  frame_drops_r;
   logic        [            1:0]                  flight_r;
@@ -191,7 +199,7 @@ module apv_fit_fifo
           rd_addr_r <= rd_addr_inc;
         end
       end
-      fill_r        <= fill_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(i_head_pop);
+      fill_r        <= fill_nxt;
       stored_r      <= stored_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(read_en);
       frame_drops_r <= frame_drops_nxt;
       flight_r      <= {flight_r[0], read_en};
@@ -202,10 +210,27 @@ module apv_fit_fifo
     flight_bank_r <= {flight_bank_r[0], rd_bank_r};
   end
 
+  // Tell ingest whether a new frame's markers still fit
+  assign fill_nxt = fill_r + FILL_W'(push[0]) + FILL_W'(push[1]) - FILL_W'(i_head_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_room_r <= 1'b1;
+    end else begin
+      frame_room_r <= (fill_nxt <= FILL_W'(ROOM_LIMIT));
+    end
+  end
+
+  assign o_frame_room = frame_room_r;
+
   assign o_head_valid = !heads_empty;
   assign o_head       = fifo_entry_t'(heads_data);
   assign o_peaks      = 2'(is_peak[0]) + 2'(is_peak[1]);
   assign o_drops      = 2'(drop[0]) + 2'(drop[1]);
+
+  if (ROOM_LIMIT + FLIGHT_MARKERS >= DEPTH) begin : g_bad_depth
+    $error("apv_fit_fifo leaves too little room for the markers of frames in flight");
+  end
 
 `ifndef SYNTHESIS
   a_fill_bound :
@@ -236,6 +261,11 @@ module apv_fit_fifo
   a_heads_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_r[1] |-> !heads_full)
   else $error("apv_fit_fifo read word found the head queue full");
+
+  a_room_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   fill_r <= FILL_W'(ROOM_LIMIT + FLIGHT_MARKERS))
+  else $error("apv_fit_fifo markers beyond the room kept for frames in flight");
 
   a_stored_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stored_r <= fill_r)

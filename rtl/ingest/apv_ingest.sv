@@ -18,8 +18,9 @@ module apv_ingest
     input  logic                   i_pix_tuser,
     input  logic                   i_pix_tlast,
 
-    // Register set committed at each start of frame
+    // Register set committed at each start of frame, and room for a new frame after detection
     input  cfg_t i_cfg_next,
+    input  logic i_frame_room,
     output logic o_sof,
     output logic o_stop,
 
@@ -57,6 +58,8 @@ module apv_ingest
   logic          [       DIM_W-1:0]             run_width_r;
   logic          [       DIM_W-1:0]             run_height_r;
   logic                                         run_end;
+  logic                                         stop_r;
+  logic                                         sof_r;
 
   // Beat decode
   logic                                         accept;
@@ -76,6 +79,7 @@ module apv_ingest
   logic          [ ROWS_LEFT_W-1:0]             zero_left;
   logic          [      BEAT_W-1:0]             new_cols;
   logic                                         new_frame;
+  logic                                         zero_overlap;
   logic                                         sof_conflict;
   logic          [             1:0]             error_count;
 
@@ -134,7 +138,6 @@ module apv_ingest
   assign o_pix_tready = i_rst_n;
   assign accept = i_pix_tvalid && i_rst_n;
   assign sof_beat = accept && i_pix_tuser;
-  assign o_sof = sof_beat;
   assign open_beat = accept && !i_pix_tuser && (state_r == INGEST_OPEN);
 
   // Break the open frame on a misplaced tlast or an early tuser
@@ -145,7 +148,9 @@ module apv_ingest
 
   // Ignore a start of frame, as an input error, when the zero row still to run could meet
   // the new frame's second line. Both need the buffer read port and the cells output, and
-  // this only happens when a narrower frame follows with too little blanking.
+  // this only happens when a narrower frame follows with too little blanking. Ignore it too
+  // while the peak FIFO lacks room for its markers, which only broken frames in quick
+  // succession can cause.
   assign new_cols = BEAT_W'(i_cfg_next.geom.width >> 2);
 
   always_comb begin
@@ -158,7 +163,9 @@ module apv_ingest
     end
   end
 
-  assign sof_conflict  = sof_beat && i_cfg_next.run && (zero_left > ROWS_LEFT_W'(new_cols));
+  assign zero_overlap  = zero_left > ROWS_LEFT_W'(new_cols);
+
+  assign sof_conflict  = sof_beat && i_cfg_next.run && (zero_overlap || !i_frame_room);
   assign new_frame     = sof_beat && i_cfg_next.run && !sof_conflict;
   assign new_break     = new_frame && (i_pix_tlast != (new_cols == BEAT_W'(1)));
 
@@ -259,7 +266,21 @@ module apv_ingest
   assign run_end = sof_beat && run_live_r
                 && (!i_cfg_next.run || (i_cfg_next.geom.width != run_width_r)
                     || (i_cfg_next.geom.height != run_height_r));
-  assign o_stop = run_end;
+
+  // Register the run end and the start of frame, so that no output depends on an input.
+  // Detection allows for the extra cycle of the run end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r <= 1'b0;
+      sof_r  <= 1'b0;
+    end else begin
+      stop_r <= run_end;
+      sof_r  <= sof_beat;
+    end
+  end
+
+  assign o_stop = stop_r;
+  assign o_sof  = sof_r;
 
   // Open a run at its first numbered frame
   always_comb begin
@@ -511,8 +532,18 @@ module apv_ingest
   else $error("apv_ingest input errors piling up");
 
   a_stop_at_sof :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |-> sof_beat && !frame_event)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_end |-> sof_beat && !frame_event)
   else $error("apv_ingest run ended away from a start of frame");
+
+  a_open_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == INGEST_OPEN) |-> (col_r <= last_col_r) && (line_r < height_r))
+  else $error("apv_ingest open frame position beyond its geometry");
+
+  a_zero_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      zero_active_r |-> zero_col_r <= zero_last_r)
+  else $error("apv_ingest zero row beyond its line");
 
   a_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pix_tready)

@@ -557,6 +557,19 @@ module apv_regs
   a_cfg_by_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_en |=> $stable(o_cfg_next))
   else $error("apv_regs shadow changed without a write");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_axil_awready && !o_axil_wready
+                   && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
+  else $error("apv_regs port active during reset");
+
+  a_b_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(b_valid_r) |-> $past(write_en))
+  else $error("apv_regs write response without a write");
+
+  a_r_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(r_valid_r) |-> $past(ar_fire))
+  else $error("apv_regs read response without a read");
 `endif
 
 endmodule

@@ -57,6 +57,7 @@ module apv_top
   cfg_t                       cfg_next;
   logic                       sof_commit;
   logic                       run_stop;
+  logic                       frame_room;
 
   // Detection path
   logic                       cells_valid;
@@ -159,6 +160,7 @@ module apv_top
       .i_pix_tuser  (i_pix_tuser),
       .i_pix_tlast  (i_pix_tlast),
       .i_cfg_next   (cfg_next),
+      .i_frame_room (frame_room),
       .o_sof        (sof_commit),
       .o_stop       (run_stop),
       .o_cells_valid(cells_valid),
@@ -190,7 +192,8 @@ module apv_top
       .o_out_valid  (fit_valid),
       .i_out_ready  (fit_ready),
       .o_out        (fit_out),
-      .o_stat       (stat_fit)
+      .o_stat       (stat_fit),
+      .o_frame_room (frame_room)
   );
 
   apv_pstore #(
@@ -302,5 +305,38 @@ module apv_top
       .o_link_perf_valid (link_perf_valid),
       .o_link_perf       (link_perf)
   );
+
+`ifndef SYNTHESIS
+  stat_evt_t ingest_fields;
+  stat_evt_t fit_fields;
+  stat_evt_t tracks_fields;
+
+  // Name the counter events of each unit, because the merge above is a plain OR
+  always_comb begin
+    ingest_fields = '0;
+    ingest_fields.frame = 1'b1;
+    ingest_fields.input_error = 1'b1;
+    fit_fields = '0;
+    fit_fields.peaks = '1;
+    fit_fields.drop_fifo = '1;
+    fit_fields.drop_cap = 1'b1;
+    tracks_fields = ~(ingest_fields | fit_fields);
+  end
+
+  a_stat_own_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((stat_ingest & ~ingest_fields) == '0) && ((stat_fit & ~fit_fields) == '0) &&
+      ((stat_tracks & ~tracks_fields) == '0))
+  else $error("apv_top a unit drives a counter event of another unit");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pix_tready && !o_rec_tvalid &&
+      !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
+  else $error("apv_top a port accepts or offers a transfer in reset");
+
+  a_pixels_always_taken :
+  assert property (@(posedge i_clk) i_rst_n |-> o_pix_tready)
+  else $error("apv_top sensor stream held back outside reset");
+`endif
 
 endmodule

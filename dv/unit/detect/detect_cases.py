@@ -67,6 +67,10 @@ class Stream:
         self.events.append(("cfg", cfg))
         self.lines.append(f"C {cfg.pack():024x}")
 
+    def room(self, flag):
+        self.events.append(("room", bool(flag)))
+        self.lines.append(f"F {int(bool(flag))}")
+
     def beat(self, tuser, tlast, codes):
         if self.rng is not None and self.rng.randrange(100) < self.stall_pct:
             self.idle(self.rng.randint(1, 4))
@@ -253,6 +257,81 @@ def case_random_mix(stream, rng):
         stream.frame(cfg, to_codes(image))
 
 
+def case_extreme_factors(stream, rng):
+    """Factors over their whole exponent range, with black and min_amp at their ends."""
+    stream.rng = random.Random(rng.randint(0, 1 << 30))
+    stream.stall_pct = 10
+    stream.line_gap = 2
+    stream.frame_gap = 24
+    for index in range(12):
+        cfg = Config(width=4 * rng.randint(16, 48), height=16,
+                     black=rng.choice((0, 0, 1023, rng.randint(0, 200))),
+                     ref16=index % 2, guard=rng.randint(0, 3),
+                     censor=random_factor(rng, -8, 7), edge=random_factor(rng, -8, 7),
+                     k=random_factor(rng, -8, 2),
+                     min_amp=rng.choice((0, 1, 1023, rng.randint(0, 60))))
+        if index == 0:
+            image = [[1023] * cfg.width for _ in range(cfg.height)]
+        else:
+            image = flat(cfg, rng.randint(0, 400))
+            add_noise(image, rng, rng.randint(0, 60))
+            scatter(image, rng, rng.randint(0, cfg.width // 3), (20, 1500), (0.5, 2.0))
+        stream.frame(cfg, to_codes(image))
+
+
+def case_row_start(stream, rng):
+    """Bright particles in the prime block and weaker ones just after it, where the reference
+    mean passes from the prime block to the censored window sums."""
+    for index in range(8):
+        ref16 = index % 2
+        cfg = Config(width=64 + 32 * (index % 3), height=48, black=40, ref16=ref16,
+                     guard=rng.randint(0, 3), censor=random_factor(rng, 0, 1),
+                     edge=fp_code(0, index % 3), k=random_factor(rng, -2, 1),
+                     min_amp=rng.randint(0, 20))
+        image = flat(cfg, rng.randint(60, 200))
+        add_noise(image, rng, rng.randint(2, 20))
+        reach = 4 * (9 if ref16 else 7)
+        for cy in range(1, cfg.height - 1, 3):
+            add_particle(image, rng.uniform(0, 4 * (4 if ref16 else 2) - 1), cy + rng.uniform(-1, 1),
+                         rng.uniform(200, 1200), rng.uniform(0.6, 1.4))
+            for _ in range(2):
+                add_particle(image, rng.uniform(4 * (4 if ref16 else 2), reach),
+                             cy + rng.uniform(-1, 1), rng.uniform(20, 400), rng.uniform(0.6, 1.4))
+        stream.idle(64)
+        stream.frame(cfg, to_codes(image))
+
+
+def case_edge_ties(stream, rng):
+    """Half means that meet the edge limit exactly: edge 1.0 on a noisy flat field and edge 2.0
+    on a step to twice the level."""
+    for index in range(6):
+        cfg = Config(width=128, height=32, black=0, ref16=index % 2, guard=rng.randint(0, 3),
+                     censor=fp_code(4, 1), edge=fp_code(0, index // 2 % 2),
+                     k=random_factor(rng, -3, 0), min_amp=0)
+        image = flat(cfg, 100)
+        if index // 2 % 2:
+            for row in image:
+                for x in range(cfg.width // 2, cfg.width):
+                    row[x] = 200
+        if index < 4:
+            add_noise(image, rng, 3)
+        scatter(image, rng, 40, (5, 60), (0.6, 1.2))
+        stream.idle(64)
+        stream.frame(cfg, to_codes(image))
+
+
+def case_flat_noise(stream, rng):
+    """A flat field with one code of noise and a tiny k, so that many local maxima sit one or two
+    codes above the background and every rounding of the means decides a peak."""
+    for index in range(4):
+        cfg = Config(width=128, height=32, black=0, ref16=index % 2, guard=rng.randint(0, 3),
+                     k=fp_code(rng.randint(0, 7), -8), min_amp=0)
+        image = flat(cfg, 100 + 37 * index)
+        add_noise(image, rng, 1 + index // 2)
+        stream.idle(64)
+        stream.frame(cfg, to_codes(image))
+
+
 def case_saturation(stream, rng):
     cfg = Config(width=64, height=16, black=20, k=FACTOR_ONE)
     image = flat(cfg, 60)
@@ -335,6 +414,58 @@ def send_partial(stream, cfg, codes, lines, cut):
                         codes[y][LANES * beat:LANES * beat + LANES])
 
 
+def case_black_breaks(stream, rng):
+    """Frames broken in mid-line by the next start of frame, each with its own black level, so
+    that the rest of a broken row and the zero row keep the black level of their own frame."""
+    for index in range(8):
+        cfg = Config(width=64, height=16, black=20 + 30 * index, k=FACTOR_TWO, min_amp=4)
+        picture = flat(cfg, 120 + 25 * index)
+        add_noise(picture, rng, 6)
+        scatter(picture, rng, 14, (60, 500), (0.6, 1.3))
+        codes = to_codes(picture)
+        if index % 2:
+            stream.frame(cfg, codes)
+        else:
+            send_partial(stream, cfg, codes, 2 + index, 3 + index)
+
+
+def case_no_room(stream, rng):
+    """Starts of frame that find no room in the peak FIFO: one after a complete frame, one inside
+    an open frame, one with a new height that ends the run, and room that drops in mid-frame."""
+
+    def image(cfg):
+        picture = flat(cfg, 90)
+        add_noise(picture, rng, 10)
+        scatter(picture, rng, 12, (60, 500), (0.6, 1.3))
+        return to_codes(picture)
+
+    cfg = Config(width=64, height=16, black=40, k=FACTOR_TWO)
+    taller = Config(width=64, height=20, black=40, k=FACTOR_TWO)
+    stream.frame(cfg, image(cfg))
+    stream.room(0)
+    stream.frame(cfg, image(cfg))
+    stream.room(1)
+    stream.frame(cfg, image(cfg))
+    send_partial(stream, cfg, image(cfg), 5, 7)
+    stream.room(0)
+    stream.frame(cfg, image(cfg))
+    stream.room(1)
+    stream.frame(cfg, image(cfg))
+    stream.room(0)
+    stream.frame(taller, image(taller))
+    stream.room(1)
+    stream.frame(taller, image(taller))
+    codes = image(taller)
+    send_partial(stream, taller, codes, 8, 0)
+    stream.room(0)
+    beats = taller.width // LANES
+    for y in range(8, taller.height):
+        for beat in range(beats):
+            stream.beat(0, int(beat == beats - 1), codes[y][LANES * beat:LANES * beat + LANES])
+    stream.room(1)
+    stream.frame(taller, image(taller))
+
+
 def case_stop_order(stream, rng):
     """Run ends against the frames around them, mostly with no blanking."""
 
@@ -412,6 +543,12 @@ CASES = {
     "full_width": case_full_width,
     "malformed": case_malformed,
     "stop_order": case_stop_order,
+    "extreme_factors": case_extreme_factors,
+    "row_start": case_row_start,
+    "edge_ties": case_edge_ties,
+    "flat_noise": case_flat_noise,
+    "black_breaks": case_black_breaks,
+    "no_room": case_no_room,
 }
 
 # Stalled copies of some cases, which must give the same entries

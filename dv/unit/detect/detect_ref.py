@@ -99,8 +99,9 @@ class Frame:
 def frame_stream(events):
     """Split a beat stream into frames as the Sensor stream section states.
 
-    events holds ("cfg", Config), ("idle", cycles) and
-    ("beat", tuser, tlast, [4 raw codes]), one beat per cycle.
+    events holds ("cfg", Config), ("room", flag), ("idle", cycles) and
+    ("beat", tuser, tlast, [4 raw codes]), one beat per cycle. The room flag
+    stands for the peak FIFO's room for a new frame, which the fitter gives.
     Returns the closed frames in order and the input error count. A
     "stop" marker sits among the frames where a run ends: at a start of
     frame with run 0, or with a width or height other than the last
@@ -121,6 +122,7 @@ def frame_stream(events):
     cycle = 0
     zero_end = -1
     run_geometry = None
+    room = True
 
     def close(broken):
         nonlocal zero_end
@@ -147,6 +149,9 @@ def frame_stream(events):
             run_geometry = None
             cycle += event[1]
             continue
+        if event[0] == "room":
+            room = event[1]
+            continue
         if event[0] == "idle":
             cycle += event[1]
             continue
@@ -163,7 +168,7 @@ def frame_stream(events):
             if not cfg_next.run:
                 state = "ignore"
                 continue
-            if zero_end - cycle + 1 > cfg_next.width // LANES:
+            if zero_end - cycle + 1 > cfg_next.width // LANES or not room:
                 errors += 1
                 state = "ignore"
                 continue

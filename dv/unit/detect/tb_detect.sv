@@ -19,6 +19,7 @@ module tb_detect;
   logic                          pix_tuser;
   logic                          pix_tlast;
   cfg_t                          cfg_next;
+  logic                          frame_room;
   logic                          sof;
   logic                          stop;
   logic                          cells_valid;
@@ -59,6 +60,7 @@ module tb_detect;
       .i_pix_tuser  (pix_tuser),
       .i_pix_tlast  (pix_tlast),
       .i_cfg_next   (cfg_next),
+      .i_frame_room (frame_room),
       .o_sof        (sof),
       .o_stop       (stop),
       .o_cells_valid(cells_valid),
@@ -122,15 +124,20 @@ module tb_detect;
     logic  [ LANES*PIX_W-1:0] data;
     logic  [$bits(cfg_t)-1:0] cfg_value;
     cfg_t                     cfg_pending;
+    logic                     room_pending;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "tb_detect: cannot open %s", path);
     end
-    cfg_pending = cfg_next;
+    cfg_pending  = cfg_next;
+    room_pending = frame_room;
     for (int got = $fgets(line, fd); got > 0; got = $fgets(line, fd)) begin
       if (line.substr(0, 0) == "C") begin
         void'($sscanf(line, "C %h", cfg_value));
         cfg_pending = cfg_t'(cfg_value);
+      end else if (line.substr(0, 0) == "F") begin
+        void'($sscanf(line, "F %d", count));
+        room_pending = count[0];
       end else if (line.substr(0, 0) == "R") begin
         // The next line releases reset, so a beat that follows lands in the first cycle after it
         void'($sscanf(line, "R %d", count));
@@ -143,6 +150,7 @@ module tb_detect;
         @(negedge clk);
         rst_n      = 1'b1;
         cfg_next   = cfg_pending;
+        frame_room = room_pending;
         pix_tvalid = 1'b1;
         pix_tuser  = user[0];
         pix_tlast  = last[0];
@@ -258,6 +266,7 @@ module tb_detect;
     pix_tlast  = 1'b0;
     pix_tdata  = '0;
     cfg_next   = '0;
+    frame_room = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     drive(stim_path);

@@ -14,6 +14,7 @@ module apv_fit_tb
   localparam int unsigned FILL_PAUSE = 400;
   localparam int unsigned TIMEOUT_CYCLES = 2_000_000;
   localparam int unsigned RUN_LIMIT_CYCLES = 4_000_000;
+  localparam int unsigned ROOM_LIMIT = PEAK_FIFO_PEAKS + 8;
 
   logic              clk = 1'b0;
   logic              rst_n = 1'b0;
@@ -23,6 +24,7 @@ module apv_fit_tb
   logic              out_ready = 1'b0;
   fit_out_t          out;
   stat_evt_t         stat;
+  logic              frame_room;
 
   apv_fit #(
       .MAX_PARTICLES(MAX_PARTICLES)
@@ -34,20 +36,21 @@ module apv_fit_tb
       .o_out_valid  (out_valid),
       .i_out_ready  (out_ready),
       .o_out        (out),
-      .o_stat       (stat)
+      .o_stat       (stat),
+      .o_frame_room (frame_room)
   );
 
   always #1 clk = !clk;
 
   // Stimulus and expected outputs
   int unsigned                       in_count;
-  int unsigned                       in_kind            [MAX_LINES];
-  logic        [ENTRY_PAYLOAD_W-1:0] in_payload         [MAX_LINES];
-  int unsigned                       in_mode            [MAX_LINES];
+  int unsigned                       in_kind             [MAX_LINES];
+  logic        [ENTRY_PAYLOAD_W-1:0] in_payload          [MAX_LINES];
+  int unsigned                       in_mode             [MAX_LINES];
   int unsigned                       exp_count;
-  int unsigned                       exp_kind           [MAX_LINES];
-  logic        [  OUT_PAYLOAD_W-1:0] exp_payload        [MAX_LINES];
-  int unsigned                       exp_mode           [MAX_LINES];
+  int unsigned                       exp_kind            [MAX_LINES];
+  logic        [  OUT_PAYLOAD_W-1:0] exp_payload         [MAX_LINES];
+  int unsigned                       exp_mode            [MAX_LINES];
 
   // Checker state
   int unsigned                       errors = 0;
@@ -64,6 +67,10 @@ module apv_fit_tb
   int unsigned                       burst_first = 0;
   int unsigned                       burst_last = 0;
   int unsigned                       burst_fitted = 0;
+  int unsigned                       rate_first = 0;
+  int unsigned                       rate_last = 0;
+  int unsigned                       rate_fitted = 0;
+  int unsigned                       room_low_cycles = 0;
   int unsigned                       cycle = 0;
   string                             case_dir;
 
@@ -156,7 +163,13 @@ module apv_fit_tb
       end
       $display("apv_fit_tb: burst frame fitted %0d peaks and dropped %0d at the FIFO",
                burst_fitted, frame_skips);
-      frame_skips = 0;
+      if (rate_fitted == 0) begin
+        rate_first  = burst_first;
+        rate_last   = burst_last;
+        rate_fitted = burst_fitted;
+      end
+      burst_fitted = 0;
+      frame_skips  = 0;
     end else if (value.kind != entry_kind_e'(exp_kind[exp_index])
                  || value.payload != exp_payload[exp_index]) begin
       fail($sformatf(
@@ -192,7 +205,8 @@ module apv_fit_tb
     end
   end
 
-  // Check the FIFO drop rule, taking only the read timing from the design
+  // Check the FIFO drop rule and the room for a new frame, taking only the read timing from the
+  // design
   int unsigned model_fill = 0;
   int unsigned model_drops = 0;
   always @(posedge clk) begin
@@ -205,6 +219,10 @@ module apv_fit_tb
       if (stat.drop_fifo != 2'(model_drops)) begin
         fail($sformatf("FIFO drops %0d in one cycle, expected %0d", stat.drop_fifo, model_drops));
       end
+      if (frame_room != (model_fill <= ROOM_LIMIT)) begin
+        fail($sformatf("frame room %0d with %0d entries in the FIFO", frame_room, model_fill));
+      end
+      room_low_cycles += int'(!frame_room);
       admitted = 0;
       drops = 0;
       for (int lane = 0; lane < 2; lane++) begin
@@ -337,10 +355,14 @@ module apv_fit_tb
     if (stat_drop_cap != eof_cap_drops) begin
       fail($sformatf("stat cap drops %0d, EOF cap drops %0d", stat_drop_cap, eof_cap_drops));
     end
-    if (burst_fitted > 1) begin
+    if (rate_fitted > 1) begin
       $display("apv_fit_tb: throughput %0d cycles per fitted peak under 75%% output ready",
-               (burst_last - burst_first) / (burst_fitted - 1));
+               (rate_last - rate_first) / (rate_fitted - 1));
     end
+    if (room_low_cycles == 0) begin
+      fail("the FIFO never passed the room limit for a new frame");
+    end
+    $display("apv_fit_tb: no room for a new frame in %0d cycles", room_low_cycles);
     $display("apv_fit_tb: %0d peaks pushed, %0d FIFO drops, %0d cap drops", pushed_peaks,
              stat_drop_fifo, stat_drop_cap);
     if (errors == 0) begin

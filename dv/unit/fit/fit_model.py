@@ -217,6 +217,12 @@ def build(seed, max_particles):
     frame_number = 0
     frame(peaks_of(gaussian_peak, 50, 1280, 1024) + peaks_of(border_peak, 20, 1280, 1024),
           1280, 1024, PACED)
+
+    # Markers past the peak limit: a burst fills the FIFO, then empty frames back to back, whose
+    # markers always enter and take the fill past the limit that lets ingest start a frame
+    frame(peaks_of(gaussian_peak, FIFO_PEAKS + 60, 1280, 1024), 1280, 1024, BURST)
+    for _ in range(8):
+        frame([], 64, 16, BURST)
     return entries, expected
 
 
