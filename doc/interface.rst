@@ -62,6 +62,10 @@ of a line
 frame's last row is still       previous frame's last row still to be evaluated outnumber the beats
 being evaluated                 of one line of the new frame. This needs a narrower frame after
                                 too little blanking.
+``tuser`` while the peak FIFO   The start of frame is ignored, with its frame, while the peak FIFO
+is congested                    holds more than 648 entries (Arua-PTV processing, Peak FIFO and
+                                cap). Peaks stop entering at 640, so this needs broken frames in
+                                quick succession.
 ==============================  ====================================================================
 
 A line broken by ``tlast`` or by a missing ``tlast`` ends its frame, so the beats after it up to the next start of frame are beats outside a frame, and the first of them counts one more error.
@@ -136,7 +140,7 @@ Every detected particle leaves exactly once, as TRK, as NEW, or in a drop count,
 Registers
 ---------
 
-Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A read in the same cycle as a write to the same register returns the value before the write, and a counter read in the same cycle as its event returns the count before the event.
+Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A write takes effect in the cycle in which both its address and its data have been accepted, and ``BVALID`` rises in the next cycle. A read accepted in that same cycle returns the value before the write, and a read accepted in any later cycle returns the written value. A counter read in the same cycle as its event returns the count before the event.
 
 =======  ================  ======  ===============================================
 Offset   Name              Access  Contents
@@ -156,7 +160,8 @@ Offset   Name              Access  Contents
 0x20     ``IRQ_STATUS``    W1C     0 batch done, 1 drop, 2 late, 3 input error,
                                    4 accounting lost
 0x24     ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS`` (reset 0)
-0x28     ``STAT_CLEAR``    WO      Writing 1 to bit 0 clears every STAT counter
+0x28     ``STAT_CLEAR``    WO      Writing 1 to bit 0 clears the STAT counters
+                                   and the LINK figures, reads as zero
 0x40     ``STAT_FRAMES``   RO      Frames processed
 0x44     ``STAT_PEAKS``    RO      Peaks detected, stored or dropped
 0x48     ``STAT_TRACKS``   RO      Live tracks now
@@ -178,7 +183,7 @@ Offset   Name              Access  Contents
 0x88     ``STAT_ACCT_LOST``  RO    Batches whose frame counts were lost
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
 
 Float factors
 ~~~~~~~~~~~~~
@@ -209,7 +214,7 @@ Writes to ``CTRL``, ``GEOM``, ``DETECT`` and ``LINK`` land in shadow registers, 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, input error by any malformed input case, and accounting lost by an EOB with the counts-lost bit.
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. It is driven from those two registers without a further flop, so it follows a status event or a register write in the next cycle. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, input error by any malformed input case, and accounting lost by an EOB with the counts-lost bit.
 
 Reset
 -----
@@ -219,4 +224,4 @@ Reset clears every control register, counter, slot descriptor, queue pointer and
 Timing-dependent outcomes
 -------------------------
 
-Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated. In each of these the accounting rule of the record order section still holds, as long as linking stays fewer than 32 frames behind the latest closed frame. Beyond that, the batch is flagged as described under the frame schedule of the processing specification.
+Every record depends only on the pixels and register writes, except in four cases that depend on cycle timing: a peak dropped because the peak FIFO was full, a linking that reaches its deadline (late END records and late drops), a linking skipped after long host back-pressure, and a start of frame ignored because the previous frame's last row was still being evaluated or because the peak FIFO was congested. In each of these the accounting rule of the record order section still holds, as long as linking stays fewer than 32 frames behind the latest closed frame. Beyond that, the batch is flagged as described under the frame schedule of the processing specification.

@@ -61,7 +61,7 @@ A peak carries x, y, the cross of five pixel values (centre, left, right, up, do
 Peak FIFO and cap
 -----------------
 
-Peaks enter a FIFO of 640 entries in raster order. A peak that finds 640 or more entries already in the FIFO is dropped and counted as a FIFO drop. Only this outcome depends on timing, and a test that compares records exactly must see no FIFO drop. The first 8,192 peaks of a frame (``MAX_PARTICLES``) that leave the FIFO are fitted and stored, and the later ones are dropped and counted as cap drops.
+Peaks enter a FIFO of 640 entries in raster order. A peak that finds 640 or more entries already in the FIFO is dropped and counted as a FIFO drop. The start and the end of each frame, and the end of a run, pass through the same FIFO as one entry each. They always enter, in 40 entries kept above the 640, and a start of frame that finds more than 648 entries in the FIFO is ignored at the sensor port with its frame, as an input error (Arua-PTV interface, Sensor stream). That keeps room for the entries of the frames already received. Only these two outcomes depend on timing, and a test that compares records exactly must see neither. The first 8,192 peaks of a frame (``MAX_PARTICLES``) that leave the FIFO are fitted and stored, and the later ones are dropped and counted as cap drops.
 
 Fit
 ---
@@ -133,7 +133,7 @@ Frame f is stored in slot f mod 4. It closes when its last record and its last b
 
 If frame k+3 closes first, linking k issues no further search. Claims already applied stand. A track that holds a particle keeps it, and a track that had already been given its final outcome (no candidate left, or three rounds done) is handled by the coast and end pass as usual. Every other track ends in the coast and end pass with END reason late, in slot order among the lost END records, and the EOB has the late bit set. Tracks that end late count in E of the slot rule, because they free their slots too. The update pass then runs to the end, so every frame-(k+1) particle is still reported as TRK or NEW. Which tracks end late depends on cycle timing.
 
-A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit.
+A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit. A track that already coasted in the coast and end pass of that linking ends with its coasted position and age.
 
 The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it.
 
@@ -142,4 +142,4 @@ The counts that a skipped linking reports (stored particles and detection drops 
 Stop, geometry change and restart
 ---------------------------------
 
-A run ends at a start-of-frame beat where ``CTRL.run`` is 0, or where the committed width or height differs from that of the previous numbered frame, while the run has at least one numbered frame. A start of frame that is ignored because the previous frame's last row is still being evaluated also ends the run, because its registers are committed. The end of a run travels in order with the frames, after the close of the run's last frame L and before the start of the next run's first frame, which is frame L+1. The frames already received are linked to the end: linkings L-1 and L read every frame after L as an empty frame, which has the geometry and the LINK copy of frame L. Frames of the new run are stored at once, in their own slots, with the usual deadlines. Linking L skips its claim rounds and its update pass, every live track takes the coast and end pass as holding nothing, and then every track still live ends with END reason stop, in slot order, before that batch's EOB, which has the stop bit set. So every stored particle of the old run has left. A run of one frame f0 = L has its first-frame pass and then linking L alone, in which every one-point track ends lost before the stop records. The first frame of the new run is frame L+1, and its update pass starts only after linking L has finished. Track slots, the free list and generations carry on across a stop.
+A run ends at a start-of-frame beat where ``CTRL.run`` is 0, or where the committed width or height differs from that of the previous numbered frame, while the run has at least one numbered frame. A start of frame that is ignored because the previous frame's last row is still being evaluated also ends the run, because its registers are committed and its width differs. A start of frame ignored because the peak FIFO is congested commits its registers too, so it ends the run when ``CTRL.run`` is 0 or the width or height has changed, and otherwise the run goes on without that frame. The end of a run travels in order with the frames, after the close of the run's last frame L and before the start of the next run's first frame, which is frame L+1. The frames already received are linked to the end: linkings L-1 and L read every frame after L as an empty frame, which has the geometry and the LINK copy of frame L. Frames of the new run are stored at once, in their own slots, with the usual deadlines. Linking L skips its claim rounds and its update pass, every live track takes the coast and end pass as holding nothing, and then every track still live ends with END reason stop, in slot order, before that batch's EOB, which has the stop bit set. So every stored particle of the old run has left. A run of one frame f0 = L has its first-frame pass and then linking L alone, in which every one-point track ends lost before the stop records. The first frame of the new run is frame L+1, and its update pass starts only after linking L has finished. Track slots, the free list and generations carry on across a stop.
