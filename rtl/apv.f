@@ -6,6 +6,7 @@ rtl/ingest/apv_ingest_pkg.sv
 rtl/search/apv_search_pkg.sv
 rtl/tracks/apv_tracks_pkg.sv
 rtl/pstore/apv_pstore_pkg.sv
+rtl/fit/apv_fit_pkg.sv
 rtl/common/apv_fifo.sv
 rtl/common/apv_skid.sv
 rtl/common/apv_ram_1r1w.sv

@@ -275,6 +275,11 @@ module apv_detect
       in_valid_r |-> !hold_full && (hold_count < HOLD_COUNT_W'(HOLD_DEPTH)))
   else $error("apv_detect hold queue overflow");
 
+  a_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_count <= HOLD_COUNT_W'(HOLD_DEPTH - 1))
+  else $error("apv_detect hold queue beyond its bound of %0d beats", HOLD_DEPTH - 1);
+
   a_stop_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stop_delay_r[STOP_DELAY-1] |-> !stop_full && (stop_count < STOP_FILL_W'(STOP_DEPTH)))

@@ -13,8 +13,11 @@ package apv_detect_pkg;
   localparam int unsigned ROW_SLOTS = 4;
   localparam int unsigned ROW_SLOT_W = 2;
 
-  // Beats held in front of the censor stage while a row primes
-  localparam int unsigned HOLD_DEPTH = 12;
+  // Beats held in front of the censor stage while a row primes. A row's first beat leaves seven
+  // cycles after it enters (three more beats with ref16, then four register stages of the prime
+  // block), so at most seven beats are held. The eighth place takes the push that meets that first
+  // pop, because the FIFO refuses a push when full.
+  localparam int unsigned HOLD_DEPTH = 8;
 
   // Window line: test beat at TEST_POS, one older beat behind it, five newer ahead
   localparam int unsigned LINE_DEPTH = 7;

@@ -2,6 +2,7 @@
 
 module apv_fit
   import apv_pkg::*;
+  import apv_fit_pkg::*;
 #(
     parameter int unsigned MAX_PARTICLES = 8192
 ) (
@@ -25,19 +26,6 @@ module apv_fit
   localparam int unsigned EOF_W = $bits(eof_info_t);
   localparam int unsigned POS_SIGNED_W = POS_W + 1;
   localparam logic [DROP_W-1:0] DROP_MAX = '1;
-
-  typedef enum logic [1:0] {
-    FRONT_IDLE,
-    FRONT_LOG,
-    FRONT_JOB
-  } front_state_e;
-
-  typedef enum logic [1:0] {
-    BACK_IDLE,
-    BACK_DIV_X,
-    BACK_DIV_Y,
-    BACK_POS
-  } back_state_e;
 
   // Peak FIFO
   logic                                        head_valid;

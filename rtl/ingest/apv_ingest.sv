@@ -21,7 +21,6 @@ module apv_ingest
     // Register set committed at each start of frame, and room for a new frame after detection
     input  cfg_t i_cfg_next,
     input  logic i_frame_room,
-    output logic o_sof,
     output logic o_stop,
 
     // Evaluated beats towards detection
@@ -59,7 +58,6 @@ module apv_ingest
   logic          [       DIM_W-1:0]             run_height_r;
   logic                                         run_end;
   logic                                         stop_r;
-  logic                                         sof_r;
 
   // Beat decode
   logic                                         accept;
@@ -267,20 +265,17 @@ module apv_ingest
                 && (!i_cfg_next.run || (i_cfg_next.geom.width != run_width_r)
                     || (i_cfg_next.geom.height != run_height_r));
 
-  // Register the run end and the start of frame, so that no output depends on an input.
-  // Detection allows for the extra cycle of the run end.
+  // Register the run end, so that no output depends on an input. Detection allows for the extra
+  // cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_r <= 1'b0;
-      sof_r  <= 1'b0;
     end else begin
       stop_r <= run_end;
-      sof_r  <= sof_beat;
     end
   end
 
   assign o_stop = stop_r;
-  assign o_sof  = sof_r;
 
   // Open a run at its first numbered frame
   always_comb begin

@@ -31,9 +31,6 @@ module apv_regs
     input  logic                         i_axil_rready,
     output logic       [           31:0] o_axil_rdata,
     output logic       [            1:0] o_axil_rresp,
-    /* verilator lint_off UNUSEDSIGNAL */  // ingest latches o_cfg_next itself at this strobe
-    input  logic                         i_sof,
-    /* verilator lint_on UNUSEDSIGNAL */
     output cfg_t                         o_cfg_next,
     input  stat_evt_t                    i_stat,
     input  logic       [    COUNT_W-1:0] i_live_tracks,

@@ -55,7 +55,6 @@ module apv_top
 
   // Configuration
   cfg_t                       cfg_next;
-  logic                       sof_commit;
   logic                       run_stop;
   logic                       frame_room;
 
@@ -139,7 +138,6 @@ module apv_top
       .i_axil_rready    (i_axil_rready),
       .o_axil_rdata     (o_axil_rdata),
       .o_axil_rresp     (o_axil_rresp),
-      .i_sof            (sof_commit),
       .o_cfg_next       (cfg_next),
       .i_stat           (stat),
       .i_live_tracks    (live_tracks),
@@ -161,7 +159,6 @@ module apv_top
       .i_pix_tlast  (i_pix_tlast),
       .i_cfg_next   (cfg_next),
       .i_frame_room (frame_room),
-      .o_sof        (sof_commit),
       .o_stop       (run_stop),
       .o_cells_valid(cells_valid),
       .o_cells      (cells),

@@ -20,7 +20,6 @@ module tb_detect;
   logic                          pix_tlast;
   cfg_t                          cfg_next;
   logic                          frame_room;
-  logic                          sof;
   logic                          stop;
   logic                          cells_valid;
   cells_t                        cells;
@@ -61,7 +60,6 @@ module tb_detect;
       .i_pix_tlast  (pix_tlast),
       .i_cfg_next   (cfg_next),
       .i_frame_room (frame_room),
-      .o_sof        (sof),
       .o_stop       (stop),
       .o_cells_valid(cells_valid),
       .o_cells      (cells),

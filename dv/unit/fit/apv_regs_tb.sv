@@ -31,7 +31,6 @@ module apv_regs_tb
   logic                         rready = 1'b0;
   logic       [           31:0] rdata;
   logic       [            1:0] rresp;
-  logic                         sof = 1'b0;
   cfg_t                         cfg_next;
   stat_evt_t                    stat = '0;
   logic       [    COUNT_W-1:0] live_tracks = '0;
@@ -64,7 +63,6 @@ module apv_regs_tb
       .i_axil_rready    (rready),
       .o_axil_rdata     (rdata),
       .o_axil_rresp     (rresp),
-      .i_sof            (sof),
       .o_cfg_next       (cfg_next),
       .i_stat           (stat),
       .i_live_tracks    (live_tracks),
@@ -390,8 +388,9 @@ module apv_regs_tb
     model[8'h20][4] |= value.acct_lost;
   endtask
 
-  // Write in one cycle with both channels, optionally with SOF or an event in that cycle
-  task automatic write_in_one_cycle(logic [7:0] addr, logic [31:0] data, bit with_sof,
+  // Write in one cycle with both channels, optionally checking that o_cfg_next holds the old set
+  // until the write's edge, or with an event in that cycle
+  task automatic write_in_one_cycle(logic [7:0] addr, logic [31:0] data, bit check_held,
                                     stat_evt_t event_value, bit with_link = 1'b0);
     cfg_t cfg_before;
     @(negedge clk);
@@ -401,7 +400,6 @@ module apv_regs_tb
     wvalid          = 1'b1;
     wdata           = data;
     wstrb           = 4'hF;
-    sof             = with_sof;
     stat            = event_value;
     link_perf_valid = with_link;
     link_perf       = random_link();
@@ -409,11 +407,10 @@ module apv_regs_tb
     @(negedge clk);
     awvalid         = 1'b0;
     wvalid          = 1'b0;
-    sof             = 1'b0;
     stat            = '0;
     link_perf_valid = 1'b0;
-    if (with_sof) begin
-      check(cfg_before == model_cfg(), "o_cfg_next in the SOF cycle already held the write");
+    if (check_held) begin
+      check(cfg_before == model_cfg(), "o_cfg_next in the write cycle already held the write");
     end
     bready = 1'b1;
     while (!bvalid) @(negedge clk);
@@ -640,14 +637,14 @@ module apv_regs_tb
     foreach (counts[a]) if (counts[a] < 32'hFFFF_FFF0) counts[a] = 32'hFFFF_FFFF;
     read_all();
 
-    $display("apv_regs_tb: write in the cycle of a start of frame");
+    $display("apv_regs_tb: o_cfg_next takes a write at its edge");
     write_in_one_cycle(8'h08, {5'd0, 11'd512, 5'd0, 11'd640}, 1'b1, '0);
     model[8'h08] = correct(8'h08, {5'd0, 11'd512, 5'd0, 11'd640});
-    check(cfg_next.geom.width == 11'd640, "write in the SOF cycle did not land afterwards");
+    check(cfg_next.geom.width == 11'd640, "write missing from o_cfg_next after its edge");
     @(negedge clk);
     write_reg(8'h04, 32'h1, 4'hF);
     committed = cfg_next;
-    check(committed.run, "write before the SOF cycle missing from o_cfg_next");
+    check(committed.run, "control write missing from o_cfg_next");
     read_all();
 
     $display("apv_regs_tb: reset in mid-transaction");

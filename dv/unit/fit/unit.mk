@@ -5,6 +5,7 @@ FIT_UNIT_BUILD := $(BUILD)/unit/fit
 FIT_UNIT_RTL := \
 	rtl/common/apv_pkg.sv \
 	rtl/common/apv_ram_pkg.sv \
+	rtl/fit/apv_fit_pkg.sv \
 	rtl/common/apv_fifo.sv \
 	rtl/common/apv_ram_1r1w.sv \
 	rtl/fit/apv_fit_log2_table.sv \
