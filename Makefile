@@ -26,7 +26,8 @@ SIM_BIN := $(SIM_DIR)/V$(TB_TOP)
 ELAB_DIR := $(BUILD)/elab
 
 # The same testbench with the RAM wrappers on the SRAM macro models
-SRAM_MODELS := $(sort $(wildcard dv/sram/*.sv))
+SRAM_MODEL_PKG := dv/sram/apv_sram_model_pkg.sv
+SRAM_MODELS := $(SRAM_MODEL_PKG) $(filter-out $(SRAM_MODEL_PKG),$(sort $(wildcard dv/sram/*.sv)))
 MACRO_BUILD := $(BUILD)/macros
 MACRO_SIM_DIR := $(MACRO_BUILD)/sim
 MACRO_SIM_BIN := $(MACRO_SIM_DIR)/V$(TB_TOP)
@@ -69,6 +70,8 @@ help:
 	@echo "  coverage    line, branch and cover-point coverage (dv/coverage)"
 	@echo "  pnr         layout in the OpenROAD flow, BLOCK=<unit> for one unit (syn/pnr), outside CI"
 	@echo "  gls         gate-level simulation of the synthesized netlist (dv/gls), outside CI"
+	@echo "  gls-routed  unit testbench on one routed block, BLOCK=<unit> PNR_BUILD=<folder>, outside CI"
+	@echo "  soak        random scenes against the model, SOAK_SEEDS=<n> SOAK_SEED=<name>, outside CI"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
 
 # File list
@@ -203,3 +206,6 @@ include syn/synth.mk
 
 # Layout in the OpenROAD flow, outside CI
 -include syn/pnr/pnr.mk
+
+# Random scene soak, outside CI
+-include dv/soak/soak.mk

@@ -23,6 +23,11 @@ read_verilog -sv -lib {*}$macros
 read_verilog $netlist
 hierarchy -check -top $top
 yosys proc
+
+# Keep the netlist's own net names, so that flops can be found by their register names
+if {[info exists ::env(GLS_KEEP_NETS)] && $::env(GLS_KEEP_NETS)} {
+  setattr -set keep 1 $top/w:*
+}
 flatten
 opt_clean -purge
 tee -o $out.stat stat

@@ -50,13 +50,18 @@ gls-netlist:
 gls-sim: gls-netlist
 	@$(MAKE) --no-print-directory $(GLS_SIM_BIN)
 
+# Copy the combinational cell models without their specify blocks, which Yosys does not parse
+define gls_copy_cells
+	@mkdir -p $(1)
+	@echo "$(2): copy the combinational cell models without their specify blocks into $(1)"
+	@for file in $(GLS_COMB_CELLS); do \
+	  sed '/^\s*specify/,/^\s*endspecify/d' $$file > $(1)/$$(basename $$file) || exit 1; \
+	done
+endef
+
 # Flatten the cells into gates, since Verilator elaborates 340,000 cell instances far too slowly
 $(GLS_FLAT): $(GLS_NETLIST) $(SRAM_MODELS) dv/gls/apv_gls_dff.v dv/gls/apv_gls_flatten.tcl dv/gls/gls.mk
-	@mkdir -p $(GLS_FLAT_DIR)/cells
-	@echo "gls: copy the combinational cell models without their specify blocks into $(GLS_FLAT_DIR)/cells"
-	@for file in $(GLS_COMB_CELLS); do \
-	  sed '/^\s*specify/,/^\s*endspecify/d' $$file > $(GLS_FLAT_DIR)/cells/$$(basename $$file) || exit 1; \
-	done
+	$(call gls_copy_cells,$(GLS_FLAT_DIR)/cells,gls)
 	@echo "gls: yosys, cells flattened into gates, log $(GLS_FLAT_DIR)/yosys.log"
 	@start=$$(date +%s); \
 	TMPDIR=/tmp GLS_TOP=$(TOP) GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_FLAT) \
@@ -110,3 +115,179 @@ gls-reset: gls-netlist
 	  echo "gls: FAILED, reset from X"; exit 1; \
 	fi; \
 	grep "^PASS gls-reset" $(dir $(GLS_RESET_VVP))run.log
+
+# Gate-level simulation of one routed block with its own unit testbench, outside CI
+
+PNR_BUILD ?= $(BUILD)
+GLS_ROUTED_BLOCKS := apv_assign apv_regs apv_fit apv_pstore apv_tracks
+GLS_ROUTED_DIR = $(BUILD)/gls-routed/$(BLOCK)
+GLS_ROUTED_NETLIST = $(abspath $(PNR_BUILD))/pnr/results/asap7/apv_top_$(BLOCK)/base/6_final.v
+GLS_ROUTED_FLAT = $(GLS_ROUTED_DIR)/flat/$(BLOCK)_flat.v
+GLS_ROUTED_TB = $(GLS_ROUTED_TB_$(BLOCK))
+GLS_ROUTED_BIN = $(GLS_ROUTED_DIR)/sim/V$(GLS_ROUTED_TB)
+GLS_ROUTED_PKGS = $(filter %_pkg.sv,$(GLS_ROUTED_SOURCES_$(BLOCK)))
+GLS_ROUTED_RTL = $(filter-out %_pkg.sv,$(filter rtl/%,$(GLS_ROUTED_SOURCES_$(BLOCK))))
+GLS_ROUTED_RTL_TOP = $(filter %/$(BLOCK).sv,$(GLS_ROUTED_RTL))
+GLS_ROUTED_SHADOW = $(GLS_ROUTED_DIR)/shadow/$(BLOCK)_shadow.sv
+GLS_ROUTED_TB_SOURCE = $(filter %/$(GLS_ROUTED_TB).sv,$(GLS_ROUTED_SOURCES_$(BLOCK)))
+GLS_ROUTED_TB_COPY = $(GLS_ROUTED_DIR)/shadow/$(GLS_ROUTED_TB).sv
+GLS_ROUTED_TIMEOUT ?= 7200
+
+# Each block names its unit testbench, the sources of that testbench's build without the block's
+# RTL, the block parameters that the testbench sets, which the netlist must accept, the testbench
+# parameters at the sizes the layout synthesizes, and its runs as mode:seed with each mode's
+# plusargs
+GLS_ROUTED_TB_apv_assign := apv_assign_tb
+GLS_ROUTED_SOURCES_apv_assign := $(ASSIGN_TB_FILES)
+GLS_ROUTED_PARAMS_apv_assign := MAX_TRACKS MAX_PARTICLES TRACKS_PER_WORD
+GLS_ROUTED_TB_PARAMS_apv_assign := -GMAX_TRACKS=8192 -GMAX_PARTICLES=8192 -GTRACKS_PER_WORD=32 \
+	-GSCENARIOS=8 -GORDERS=2
+GLS_ROUTED_RUNS_apv_assign := full:1 full:2 full:3
+GLS_ROUTED_ARGS_apv_assign_full :=
+
+GLS_ROUTED_TB_apv_regs := apv_regs_tb
+GLS_ROUTED_SOURCES_apv_regs := $(REGS_UNIT_RTL) $(FIT_UNIT_DIR)/apv_regs_tb.sv
+GLS_ROUTED_PARAMS_apv_regs := MAX_WIDTH MAX_HEIGHT
+GLS_ROUTED_TB_PARAMS_apv_regs := -GMAX_WIDTH=1280 -GMAX_HEIGHT=1024
+GLS_ROUTED_RUNS_apv_regs := $(addprefix unit:,$(FIT_UNIT_SEEDS))
+GLS_ROUTED_ARGS_apv_regs_unit :=
+
+GLS_ROUTED_TB_apv_fit := apv_fit_tb
+GLS_ROUTED_SOURCES_apv_fit := $(FIT_UNIT_RTL) $(FIT_UNIT_DIR)/apv_fit_tb.sv
+GLS_ROUTED_PARAMS_apv_fit := MAX_PARTICLES
+GLS_ROUTED_TB_PARAMS_apv_fit := -GMAX_PARTICLES=8192
+GLS_ROUTED_PREP_apv_fit = $(PYTHON) $(FIT_UNIT_DIR)/fit_model.py --out $(GLS_ROUTED_DIR)/vectors \
+	--max-particles 8192
+GLS_ROUTED_RUNS_apv_fit := $(addprefix unit:,$(FIT_UNIT_SEEDS))
+GLS_ROUTED_ARGS_apv_fit_unit = +case_dir=$(GLS_ROUTED_DIR)/vectors
+
+GLS_ROUTED_TB_apv_pstore := apv_pstore_tb
+GLS_ROUTED_SOURCES_apv_pstore := $(PSTORE_TB_FILES)
+GLS_ROUTED_PARAMS_apv_pstore := MAX_WIDTH MAX_HEIGHT MAX_PARTICLES PORTS
+GLS_ROUTED_TB_PARAMS_apv_pstore := $(PSTORE_PARAMS_full)
+GLS_ROUTED_RUNS_apv_pstore := full:1 full:2 full:3
+GLS_ROUTED_ARGS_apv_pstore_full :=
+
+# The track table runs at its full size, so the modes that need more particles than track slots
+# (full and gap) are left out. The host stall of the lost and stoplost modes leaves linking at most
+# 23 frames behind at this size, short of the 32 that lose counts, and the RTL fails them the same
+# way, so they are left out too. A reset run resets after 250 cycles per seed, as in the unit runs.
+GLS_ROUTED_TB_apv_tracks := apv_tracks_tb
+GLS_ROUTED_SOURCES_apv_tracks := $(TRACKS_UNIT_RTL) $(TRACKS_UNIT_DIR)/apv_tracks_tb.sv
+GLS_ROUTED_PARAMS_apv_tracks := MAX_WIDTH MAX_TRACKS
+GLS_ROUTED_TB_PARAMS_apv_tracks := -GMAX_TRACKS=8192 -GMAXP=2100 -GNF=44 -GW=1280 -GH=1024 \
+	-GCYCLE_LIMIT=4000000
+GLS_ROUTED_RUNS_apv_tracks := large:7 $(filter-out full:% gap:% lost:% stoplost:%,$(TRACKS_UNIT_RUNS))
+GLS_ROUTED_ARGS_apv_tracks_large := +particles=2000 +frames=6
+GLS_ROUTED_ARGS_apv_tracks_normal := +deadline=0
+GLS_ROUTED_ARGS_apv_tracks_deadline := +deadline=1
+GLS_ROUTED_ARGS_apv_tracks_reset = +deadline=0 +reset_at=$$(( $(2) * 250 ))
+GLS_ROUTED_ARGS_apv_tracks_stop := +deadline=0 +stop=1
+GLS_ROUTED_ARGS_apv_tracks_restart := +deadline=0 +stop=2
+GLS_ROUTED_ARGS_apv_tracks_stoplate := +deadline=1 +stop=1
+GLS_ROUTED_ARGS_apv_tracks_restartlate := +deadline=1 +stop=2
+GLS_ROUTED_ARGS_apv_tracks_stall := +deadline=1 +stall=12
+GLS_ROUTED_ARGS_apv_tracks_giveup := +deadline=1 +giveup=1
+GLS_ROUTED_ARGS_apv_tracks_stopstall := +deadline=1 +stop=1 +stall=12
+GLS_ROUTED_ARGS_apv_tracks_age := +deadline=0 +age=1 +frames=4110 +cycle_limit=3000000
+
+GLS_ROUTED_VERILATOR_FLAGS = --binary --timing --assert \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC \
+	--top-module $(GLS_ROUTED_TB) $(GLS_ROUTED_TB_PARAMS_$(BLOCK)) \
+	--build-jobs $(JOBS) -Mdir $(GLS_ROUTED_DIR)/sim -o V$(GLS_ROUTED_TB)
+
+.PHONY: gls-routed gls-routed-netlist gls-routed-sim
+
+gls-routed: gls-routed-sim
+	$(GLS_ROUTED_PREP_$(BLOCK))
+	@echo "gls-routed: $(BLOCK), runs $(GLS_ROUTED_RUNS_$(BLOCK))"
+	@status=0; \
+	$(foreach run,$(GLS_ROUTED_RUNS_$(BLOCK)),$(call gls_routed_run,$(firstword $(subst :, ,$(run))),$(lastword $(subst :, ,$(run))))) \
+	if [ $$status -eq 0 ]; then echo "gls-routed: $(BLOCK) passed"; else echo "gls-routed: $(BLOCK) FAILED"; fi; \
+	exit $$status
+
+# Run the testbench once, $(1) the mode and $(2) the seed
+gls_routed_run = \
+	log=$(GLS_ROUTED_DIR)/$(1).$(2).log; \
+	echo "gls-routed: $(GLS_ROUTED_TB) $(1) seed $(2), log $$log"; \
+	start=$$(date +%s); \
+	timeout $(GLS_ROUTED_TIMEOUT) $(GLS_ROUTED_BIN) +seed=$(2) $(GLS_ROUTED_ARGS_$(BLOCK)_$(1)) \
+	  +verilator+rand+reset+2 +verilator+seed+$(2) > $$log 2>&1; \
+	rc=$$?; \
+	grep -E "^(PASS|FAIL|ERROR|%Error)|checks|summary" $$log | tail -n 6; \
+	echo "gls-routed: $(1) seed $(2) took $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -ne 0 ] || ! grep -q "^PASS $(GLS_ROUTED_TB)" $$log; then \
+	  echo "gls-routed: $(1) seed $(2) FAILED, exit code $$rc"; status=1; \
+	fi;
+
+# A block without a testbench here or without a routed netlist fails
+gls-routed-netlist:
+	@test -n "$(GLS_ROUTED_TB)" || \
+	  { echo "gls-routed: FAILED, BLOCK=$(BLOCK) is not one of $(GLS_ROUTED_BLOCKS)"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "gls-routed: FAILED, FLOW_HOME is not set, no cell models"; exit 1; }
+	@test -n "$(findstring RVT,$(GLS_CELLS))" || \
+	  { echo "gls-routed: FAILED, no RVT cell models in $(GLS_CELL_DIR)"; exit 1; }
+	@test -f $(GLS_ROUTED_NETLIST) || \
+	  { echo "gls-routed: FAILED, no routed netlist $(GLS_ROUTED_NETLIST)"; exit 1; }
+	@echo "gls-routed: netlist $(GLS_ROUTED_NETLIST), \
+	$$(grep '_ASAP7_75t_R ' $(GLS_ROUTED_NETLIST) | grep -cvE 'TAPCELL|FILLER|DECAP') cells, \
+	$$(grep -cE '^ *fake(ram|regfile)' $(GLS_ROUTED_NETLIST)) macros"
+
+gls-routed-sim: gls-routed-netlist
+	@$(MAKE) --no-print-directory $(GLS_ROUTED_BIN)
+
+# Flatten the cells into gates as for the whole netlist, then give the block module the
+# parameters that the testbench sets, which the netlist no longer has
+$(GLS_ROUTED_FLAT): $(GLS_ROUTED_NETLIST) $(SRAM_MODELS) dv/gls/apv_gls_dff.v dv/gls/apv_gls_flatten.tcl \
+		dv/gls/gls.mk
+	$(call gls_copy_cells,$(GLS_ROUTED_DIR)/cells,gls-routed)
+	@echo "gls-routed: yosys, cells flattened into gates, log $(GLS_ROUTED_DIR)/flat/yosys.log"
+	@mkdir -p $(GLS_ROUTED_DIR)/flat
+	@start=$$(date +%s); \
+	TMPDIR=/tmp GLS_TOP=$(BLOCK) GLS_NETLIST=$(GLS_ROUTED_NETLIST) GLS_OUT=$@.gates GLS_KEEP_NETS=1 \
+	  GLS_CELLS="$(addprefix $(GLS_ROUTED_DIR)/cells/,$(notdir $(GLS_COMB_CELLS))) dv/gls/apv_gls_dff.v \
+	  $(filter %empty.v,$(GLS_CELLS))" \
+	  GLS_DEFINES="$$(grep -ho '_udp_def_[a-z0-9_]*' $(GLS_COMB_CELLS) | sort -u | tr '\n' ' ')" \
+	  GLS_MACROS="$(GLS_MACRO_MODELS)" \
+	  $(YOSYS) -q -l $(GLS_ROUTED_DIR)/flat/yosys.log -c dv/gls/apv_gls_flatten.tcl \
+	  || { echo "gls-routed: FAILED in yosys, see $(GLS_ROUTED_DIR)/flat/yosys.log"; exit 1; }; \
+	echo "gls-routed: yosys took $$(( $$(date +%s) - start )) s"
+	@grep -E '^ +[0-9]+ +(\$$|fake)' $@.gates.stat | sed 's/^ */gls-routed:   /'
+	@awk -v block=$(BLOCK) -v params="$(GLS_ROUTED_PARAMS_$(BLOCK))" \
+	  'BEGIN { count = split(params, names, " ") } \
+	  { print } \
+	  !done && $$1 == "module" && index($$2, block) == 1 { header = 1 } \
+	  header && /\);/ { for (i = 1; i <= count; i++) print "  parameter " names[i] " = 0;"; header = 0; done = 1 }' \
+	  $@.gates > $@
+	@test $$(grep -c '^  parameter ' $@) -eq $(words $(GLS_ROUTED_PARAMS_$(BLOCK))) || \
+	  { echo "gls-routed: FAILED, could not add the parameters to module $(BLOCK)"; rm -f $@; exit 1; }
+
+# Some unit testbenches read signals inside the block, which the netlist no longer has. The
+# testbench copy reads them from an RTL shadow of the block that sees the same inputs.
+$(GLS_ROUTED_TB_COPY): $(GLS_ROUTED_FLAT) $(GLS_ROUTED_SOURCES_$(BLOCK)) dv/gls/apv_gls_shadow.py dv/gls/gls.mk
+	@mkdir -p $(dir $@)
+	@test -n "$(GLS_ROUTED_TB_SOURCE)" -a -n "$(GLS_ROUTED_RTL_TOP)" || \
+	  { echo "gls-routed: FAILED, no testbench or RTL of $(BLOCK) in its unit build"; exit 1; }
+	@sed 's/^module $(BLOCK)\b/module $(BLOCK)_shadow/' $(GLS_ROUTED_RTL_TOP) > $(GLS_ROUTED_SHADOW)
+	@test $$(grep -c '^module $(BLOCK)_shadow\b' $(GLS_ROUTED_SHADOW)) -eq 1 || \
+	  { echo "gls-routed: FAILED, module $(BLOCK) not found in $(GLS_ROUTED_RTL_TOP)"; exit 1; }
+	@$(PYTHON) dv/gls/apv_gls_shadow.py --tb $(GLS_ROUTED_TB_SOURCE) --module $(BLOCK) \
+	  --shadow $(BLOCK)_shadow --netlist $(GLS_ROUTED_FLAT) --out $@
+
+$(GLS_ROUTED_BIN): $(GLS_ROUTED_FLAT) $(GLS_ROUTED_TB_COPY) $(SRAM_MODELS) $(GLS_ROUTED_SOURCES_$(BLOCK)) \
+		dv/gls/gls.mk
+	@mkdir -p $(GLS_ROUTED_DIR)/sim
+	@echo "gls-routed: verilator build of $(GLS_ROUTED_TB) on the flattened netlist, log $(GLS_ROUTED_DIR)/sim/build.log"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(GLS_ROUTED_VERILATOR_FLAGS) $(SRAM_MODELS) $(GLS_ROUTED_PKGS) \
+	  $(filter-out $(GLS_ROUTED_RTL_TOP),$(GLS_ROUTED_RTL)) $(GLS_ROUTED_SHADOW) $(GLS_ROUTED_FLAT) \
+	  $(filter-out $(GLS_ROUTED_TB_SOURCE),$(GLS_ROUTED_TB_FILES)) $(GLS_ROUTED_TB_COPY) \
+	  > $(GLS_ROUTED_DIR)/sim/build.log 2>&1 \
+	  || { echo "gls-routed: FAILED, verilator build"; grep -E "%Error" $(GLS_ROUTED_DIR)/sim/build.log | head -20; \
+	       rm -f $@; exit 1; }; \
+	echo "gls-routed: verilator build took $$(( $$(date +%s) - start )) s"
+	@# A port of the netlist narrower or wider than the testbench signal means another configuration
+	@if grep -E "%Warning-WIDTH.*(Input|Output|Inout) port connection" $(GLS_ROUTED_DIR)/sim/build.log; then \
+	  echo "gls-routed: FAILED, the netlist ports differ in width from the testbench"; rm -f $@; exit 1; \
+	fi

@@ -15,17 +15,6 @@ module apv_sram_1p_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // Build a random word
-  localparam int unsigned CHUNKS = (WIDTH + 31) / 32;
-
-  function automatic logic [WIDTH-1:0] noise();
-    logic [CHUNKS*32-1:0] word;
-    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-      word[chunk*32+:32] = $urandom;
-    end
-    return word[WIDTH-1:0];
-  endfunction
-
   // Write without a mask, read one cycle later, random output otherwise
   always_ff @(posedge clk) begin
     if (ce_in && we_in) begin
@@ -34,7 +23,7 @@ module apv_sram_1p_model #(
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
     end else begin
-      rd_out <= noise();
+      rd_out <= WIDTH'(apv_sram_model_pkg::random_word(WIDTH));
     end
   end
 
@@ -45,6 +34,13 @@ module apv_sram_1p_model #(
       assert ({1'b0, addr_in} < (ADDR_W + 1)'(DEPTH))
       else $error("%m address out of range");
     end
+  end
+
+  // Check that the random word covers the macro width
+  initial begin
+    a_width :
+    assert (WIDTH <= apv_sram_model_pkg::MAX_WIDTH)
+    else $error("%m width %0d over the random word", WIDTH);
   end
 
 endmodule

@@ -18,17 +18,6 @@ module apv_sram_1r1w_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // Build a random word
-  localparam int unsigned CHUNKS = (WIDTH + 31) / 32;
-
-  function automatic logic [WIDTH-1:0] noise();
-    logic [CHUNKS*32-1:0] word;
-    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-      word[chunk*32+:32] = $urandom;
-    end
-    return word[WIDTH-1:0];
-  endfunction
-
   // Write the masked bits
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -42,7 +31,7 @@ module apv_sram_1r1w_model #(
     if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
       rdata_out <= mem[raddr_in];
     end else begin
-      rdata_out <= noise();
+      rdata_out <= WIDTH'(apv_sram_model_pkg::random_word(WIDTH));
     end
   end
 
@@ -61,6 +50,13 @@ module apv_sram_1r1w_model #(
       assert ({1'b0, waddr_in} < (ADDR_W + 1)'(DEPTH))
       else $error("%m write address out of range");
     end
+  end
+
+  // Check that the random word covers the macro width
+  initial begin
+    a_width :
+    assert (WIDTH <= apv_sram_model_pkg::MAX_WIDTH)
+    else $error("%m width %0d over the random word", WIDTH);
   end
 
 endmodule

@@ -14,7 +14,7 @@ PSTORE_CONFIGS := small tiny full macros
 PSTORE_PARAMS_small := -GMAX_WIDTH=128 -GMAX_HEIGHT=128 -GMAX_PARTICLES=256 -GFRAMES=24
 PSTORE_PARAMS_tiny := -GMAX_WIDTH=64 -GMAX_HEIGHT=48 -GMAX_PARTICLES=32 -GFRAMES=16
 PSTORE_PARAMS_full := -GMAX_WIDTH=1280 -GMAX_HEIGHT=1024 -GMAX_PARTICLES=8192 -GFRAMES=7
-PSTORE_PARAMS_macros := $(PSTORE_PARAMS_full) +define+APV_SRAM_MACROS $(sort $(wildcard dv/sram/*.sv))
+PSTORE_PARAMS_macros := $(PSTORE_PARAMS_full) +define+APV_SRAM_MACROS $(SRAM_MODELS)
 PSTORE_SEEDS_macros := 1
 
 .PHONY: unit-pstore
@@ -36,7 +36,7 @@ unit-pstore: $(foreach config,$(PSTORE_CONFIGS),$(PSTORE_TB_DIR)/$(config)/Vapv_
 	done; \
 	exit $$status
 
-$(PSTORE_TB_DIR)/%/Vapv_pstore_tb: $(PSTORE_TB_FILES) $(wildcard dv/sram/*.sv) dv/unit/pstore/unit.mk
+$(PSTORE_TB_DIR)/%/Vapv_pstore_tb: $(PSTORE_TB_FILES) $(SRAM_MODELS) dv/unit/pstore/unit.mk
 	@mkdir -p $(PSTORE_TB_DIR)/$*
 	@echo "unit-pstore: verilator build, $* store"
 	$(VERILATOR) $(PSTORE_TB_FLAGS) $(PSTORE_PARAMS_$*) -Mdir $(PSTORE_TB_DIR)/$* \
