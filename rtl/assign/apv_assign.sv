@@ -183,15 +183,16 @@ module apv_assign
     return result;
   endfunction
 
-  // Both readies are flops, so neither the table read data nor the other units' handshakes
-  // reach them in the same cycle. The reset term only keeps them low while in reset.
-  assign o_claim_ready = i_rst_n && claim_ready_r;
+  // Every output comes from a flop, so no input of the unit reaches one in the same cycle. The
+  // readies reset low and rise in the second cycle after reset, when no request can be due yet.
+  assign o_claim_ready = claim_ready_r;
   assign claim_fire = i_claim_valid && o_claim_ready;
 
-  assign o_lookup_ready = i_rst_n && lookup_ready_r;
+  assign o_lookup_ready = lookup_ready_r;
   assign lookup_fire = i_lookup_valid && o_lookup_ready;
 
-  assign o_clear_done = !clear_busy_r && !i_clear_valid;
+  // The requester never samples done in the cycle of its own clear pulse
+  assign o_clear_done = !clear_busy_r;
 
   // Clear entries 0 to count-1
   assign clear_count = (i_clear_count > COUNT_W'(MAX_PARTICLES)) ? COUNT_W'(MAX_PARTICLES)
@@ -253,7 +254,7 @@ module apv_assign
     if (!i_rst_n) begin
       head_valid_r  <= 1'b0;
       tail_valid_r  <= 1'b0;
-      claim_ready_r <= 1'b1;
+      claim_ready_r <= 1'b0;
     end else begin
       head_valid_r  <= head_valid_nxt;
       tail_valid_r  <= tail_valid_nxt;
@@ -294,7 +295,7 @@ module apv_assign
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lookup_ready_r <= 1'b1;
+      lookup_ready_r <= 1'b0;
     end else begin
       lookup_ready_r <= lookup_ready_nxt;
     end
@@ -681,6 +682,10 @@ module apv_assign
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       claim_fire && i_claim.has_cand |-> {1'b0, i_claim.particle} < (PART_W + 1)'(MAX_PARTICLES))
   else $error("apv_assign claim on a particle out of range");
+
+  a_not_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_claim_ready && !o_lookup_ready)
+  else $error("apv_assign port ready in the cycle after a reset edge");
 
   a_clear_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

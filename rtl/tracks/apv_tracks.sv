@@ -80,15 +80,14 @@ module apv_tracks
   logic        [COUNT_W-1:0] unheld;
   logic        [COUNT_W-1:0] free;
   logic                      sweep_busy;
-  /* verilator lint_off UNUSEDSIGNAL */  // The pre-pass is timed with the coast pass
-  logic                      sweep_counting;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                      walk_start;
   logic                      walk_stop;
   logic                      update_claims;
   logic                      walk_busy;
   logic                      update_busy;
   logic                      eob_push;
+  logic                      drops_counted;
+  logic                      stop_linked;
 
   // Batch unit
   logic                      close_seen;
@@ -241,55 +240,59 @@ module apv_tracks
       .o_count        (batch_count),
       .o_detect_drops (detect_drops),
       .i_out_room     (out_room),
+      .i_drops_counted(drops_counted),
       .o_eob_push     (eob_push),
+      .o_stop_linked  (stop_linked),
       .i_live_tracks  (o_live_tracks)
   );
 
   apv_tracks_batch u_batch (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_desc        (i_desc),
-      .i_close_seen  (close_seen),
-      .i_close_slot  (close_slot),
-      .i_stop_valid  (i_stop_valid),
-      .i_stop_frame  (i_stop_frame),
-      .i_stop_empty  (i_stop_empty),
-      .i_frame_k     (frame_k),
-      .i_latest      (latest),
-      .o_known_k     (known_k),
-      .o_known_k1    (known_k1),
-      .o_last_k      (last_k),
-      .o_last_k1     (last_k1),
-      .o_count_k     (history_count_k),
-      .o_drops_k     (history_drops_k),
-      .o_count_k1    (history_count_k1),
-      .o_drops_k1    (history_drops_k1),
-      .i_idle        (link_idle),
-      .i_link_start  (link_start),
-      .i_link_timed  (link_timed),
-      .i_time_search (time_search),
-      .i_time_coast  (time_coast),
-      .i_time_update (time_update),
-      .i_account     (account),
-      .i_late        (batch_late),
-      .i_skipped     (batch_skipped),
-      .i_lost        (batch_lost),
-      .i_stop        (batch_stop),
-      .i_frame       (frame),
-      .i_count       (batch_count),
-      .i_detect_drops(detect_drops),
-      .i_trk         (trk_event),
-      .i_born        (born_event),
-      .i_drop_table  (drop_table_event),
-      .i_end_lost    (end_lost),
-      .i_end_late    (end_late),
-      .i_end_stop    (end_stop),
-      .i_eob_push    (eob_push),
-      .o_eob         (eob_record),
-      .o_stat        (o_stat),
-      .i_live_tracks (o_live_tracks),
-      .o_perf_valid  (o_link_perf_valid),
-      .o_perf        (o_link_perf)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_desc         (i_desc),
+      .i_close_seen   (close_seen),
+      .i_close_slot   (close_slot),
+      .i_stop_valid   (i_stop_valid),
+      .i_stop_frame   (i_stop_frame),
+      .i_stop_empty   (i_stop_empty),
+      .i_stop_linked  (stop_linked),
+      .i_frame_k      (frame_k),
+      .i_latest       (latest),
+      .o_known_k      (known_k),
+      .o_known_k1     (known_k1),
+      .o_last_k       (last_k),
+      .o_last_k1      (last_k1),
+      .o_count_k      (history_count_k),
+      .o_drops_k      (history_drops_k),
+      .o_count_k1     (history_count_k1),
+      .o_drops_k1     (history_drops_k1),
+      .i_idle         (link_idle),
+      .i_link_start   (link_start),
+      .i_link_timed   (link_timed),
+      .i_time_search  (time_search),
+      .i_time_coast   (time_coast),
+      .i_time_update  (time_update),
+      .i_account      (account),
+      .i_late         (batch_late),
+      .i_skipped      (batch_skipped),
+      .i_lost         (batch_lost),
+      .i_stop         (batch_stop),
+      .i_frame        (frame),
+      .i_count        (batch_count),
+      .i_detect_drops (detect_drops),
+      .i_trk          (trk_event),
+      .i_born         (born_event),
+      .i_drop_table   (drop_table_event),
+      .i_end_lost     (end_lost),
+      .i_end_late     (end_late),
+      .i_end_stop     (end_stop),
+      .i_eob_push     (eob_push),
+      .o_drops_counted(drops_counted),
+      .o_eob          (eob_record),
+      .o_stat         (o_stat),
+      .i_live_tracks  (o_live_tracks),
+      .o_perf_valid   (o_link_perf_valid),
+      .o_perf         (o_link_perf)
   );
 
   apv_tracks_table #(
@@ -352,7 +355,6 @@ module apv_tracks
       .i_start            (sweep_start),
       .i_mode             (sweep_mode),
       .o_busy             (sweep_busy),
-      .o_counting         (sweep_counting),
       .i_hwm              (hwm),
       .i_claims           (sweep_claims),
       .i_late             (sweep_late),

@@ -12,10 +12,9 @@ module apv_tracks_batch
     input logic                     i_close_seen,
     input logic       [ SLOT_W-1:0] i_close_slot,
     input logic                     i_stop_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // Only the history index bits name the last frame
     input logic       [FRAME_W-1:0] i_stop_frame,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic                     i_stop_empty,
+    input logic                     i_stop_linked,
 
     // Count history look-up for frames k and k+1
     input  logic [FRAME_W-1:0] i_frame_k,
@@ -55,6 +54,7 @@ module apv_tracks_batch
 
     // End of batch and linking time
     input  logic                     i_eob_push,
+    output logic                     o_drops_counted,
     output rec_t                     o_eob,
     output stat_evt_t                o_stat,
     input  logic       [COUNT_W-1:0] i_live_tracks,
@@ -65,34 +65,40 @@ module apv_tracks_batch
   localparam int unsigned PENDING_W = COUNT_W + 8;
   localparam int unsigned DETECT_W = DROP_W + 1;
 
-  logic       [  COUNT_W-1:0] history_count_r  [HISTORY];
-  logic       [ DETECT_W-1:0] history_drops_r  [HISTORY];
-  logic       [  HISTORY-1:0] history_valid_r;
-  logic       [  HISTORY-1:0] last_mark_r;
-  logic       [HISTORY_W-1:0] close_entry;
-  logic       [HISTORY_W-1:0] stop_entry;
-  logic       [  FRAME_W-1:0] frame_k1;
-  logic       [HISTORY_W-1:0] entry_k;
-  logic       [HISTORY_W-1:0] entry_k1;
-  logic       [  FRAME_W-1:0] distance;
+  logic       [           COUNT_W-1:0] history_count_r  [HISTORY];
+  logic       [          DETECT_W-1:0] history_drops_r  [HISTORY];
+  logic       [           HISTORY-1:0] history_valid_r;
+  logic       [         HISTORY_W-1:0] close_entry;
+  logic       [         HISTORY_W-1:0] stop_entry;
+  logic                                run_end_push;
+  logic                                run_end_full;
+  logic                                run_end_empty;
+  logic       [           FRAME_W-1:0] run_end_frame;
+  /* verilator lint_off UNUSEDSIGNAL */  // The full flag bounds the queue
+  logic       [$clog2(RUN_ENDS+1)-1:0] run_end_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [           FRAME_W-1:0] frame_k1;
+  logic       [         HISTORY_W-1:0] entry_k;
+  logic       [         HISTORY_W-1:0] entry_k1;
+  logic       [           FRAME_W-1:0] distance;
 
-  logic       [    EVT_W-1:0] trk_count_r;
-  logic       [    EVT_W-1:0] new_count_r;
-  logic       [    EVT_W-1:0] end_count_r;
-  logic       [  COUNT_W-1:0] table_drops_r;
-  logic       [  COUNT_W-1:0] link_drops_r;
-  logic       [  COUNT_W-1:0] link_drops_nxt;
-  logic       [PENDING_W-1:0] link_pending_r;
-  logic       [PENDING_W-1:0] link_pending_nxt;
-  logic       [PENDING_W-1:0] late_pending_r;
-  logic       [PENDING_W-1:0] late_pending_nxt;
-  stat_evt_t                  stat_r;
-  stat_evt_t                  stat_nxt;
-  link_perf_t                 perf_r;
-  link_perf_t                 perf_nxt;
-  logic       [  COUNT_W-1:0] reported;
-  logic       [    EVT_W-1:0] detect_field;
-  logic       [    EVT_W-1:0] link_field;
+  logic       [             EVT_W-1:0] trk_count_r;
+  logic       [             EVT_W-1:0] new_count_r;
+  logic       [             EVT_W-1:0] end_count_r;
+  logic       [           COUNT_W-1:0] table_drops_r;
+  logic       [           COUNT_W-1:0] link_drops_r;
+  logic       [           COUNT_W-1:0] link_drops_nxt;
+  logic       [         PENDING_W-1:0] link_pending_r;
+  logic       [         PENDING_W-1:0] link_pending_nxt;
+  logic       [         PENDING_W-1:0] late_pending_r;
+  logic       [         PENDING_W-1:0] late_pending_nxt;
+  stat_evt_t                           stat_r;
+  stat_evt_t                           stat_nxt;
+  link_perf_t                          perf_r;
+  link_perf_t                          perf_nxt;
+  logic       [           COUNT_W-1:0] reported;
+  logic       [             EVT_W-1:0] detect_field;
+  logic       [             EVT_W-1:0] link_field;
 
   // Count up, holding at the top
   function automatic logic [31:0] saturating_increment(input logic [31:0] value);
@@ -108,17 +114,8 @@ module apv_tracks_batch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       history_valid_r <= '0;
-      last_mark_r <= '0;
-    end else begin
-      if (i_close_seen) begin
-        history_valid_r[close_entry] <= 1'b1;
-        last_mark_r[close_entry] <= 1'b0;
-      end
-
-      // A stop follows the close of its own last frame, so it wins in a shared cycle
-      if (i_stop_valid && !i_stop_empty) begin
-        last_mark_r[stop_entry] <= 1'b1;
-      end
+    end else if (i_close_seen) begin
+      history_valid_r[close_entry] <= 1'b1;
     end
   end
 
@@ -141,9 +138,31 @@ module apv_tracks_batch
   assign o_known_k1 = history_valid_r[entry_k1] && !distance[FRAME_W-1] && (distance != '0) &&
       (distance <= FRAME_W'(HISTORY));
 
+  // Queue the last frame of every run until its stop linking ends. The frame number is kept
+  // whole, because a stalled linking can fall further behind than the count history reaches and
+  // must still find the end of the run. A run end that finds the queue full is not kept, and
+  // that run then closes without its stop batch. It takes more than RUN_ENDS runs ending behind
+  // one stalled linking.
+  assign run_end_push = i_stop_valid && !i_stop_empty && !run_end_full;
+
+  apv_fifo #(
+      .WIDTH(FRAME_W),
+      .DEPTH(RUN_ENDS)
+  ) u_run_ends (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (run_end_push),
+      .i_data (i_stop_frame),
+      .o_full (run_end_full),
+      .i_pop  (i_stop_linked),
+      .o_data (run_end_frame),
+      .o_empty(run_end_empty),
+      .o_count(run_end_count)
+  );
+
   // Frames after the last frame of a run are empty
-  assign o_last_k = last_mark_r[entry_k] && o_known_k;
-  assign o_last_k1 = last_mark_r[entry_k1] && o_known_k1;
+  assign o_last_k = !run_end_empty && (run_end_frame == i_frame_k);
+  assign o_last_k1 = !run_end_empty && (run_end_frame == frame_k1);
   assign o_count_k = history_count_r[entry_k];
   assign o_drops_k = history_drops_r[entry_k];
   assign o_count_k1 = history_count_r[entry_k1];
@@ -184,7 +203,9 @@ module apv_tracks_batch
     end
   end
 
-  // Count the drops out one pulse per cycle
+  // Count the drops out one pulse per cycle. The late drops of a batch join the count at its
+  // account step, and its EOB waits until the last one has been counted, so that a host that has
+  // taken the EOB never reads a counter or an interrupt status that leaves them out.
   always_comb begin
     link_pending_nxt = link_pending_r + PENDING_W'(i_drop_table);
     late_pending_nxt = late_pending_r;
@@ -203,11 +224,13 @@ module apv_tracks_batch
       stat_nxt.drop_late = 1'b1;
       late_pending_nxt   = late_pending_r - 1'b1;
     end
-    if (i_eob_push) begin
-      late_pending_nxt = late_pending_nxt + PENDING_W'(link_drops_r - table_drops_r);
-      link_pending_nxt = link_pending_nxt + PENDING_W'(link_drops_r - table_drops_r);
+    if (i_account) begin
+      late_pending_nxt = late_pending_nxt + PENDING_W'(link_drops_nxt - table_drops_r);
+      link_pending_nxt = link_pending_nxt + PENDING_W'(link_drops_nxt - table_drops_r);
     end
   end
+
+  assign o_drops_counted = (link_pending_r == '0) && (late_pending_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,11 +306,26 @@ module apv_tracks_batch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eob_push |-> table_drops_r <= link_drops_r)
   else $error("apv_tracks_batch more table drops than link drops");
 
+  a_eob_after_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eob_push |-> o_drops_counted)
+  else $error("apv_tracks_batch end of batch before its drops were counted");
+
   a_one_time_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_time_search, i_time_coast, i_time_update}
   ))
   else $error("apv_tracks_batch two linking phases timed together");
+
+  a_run_end_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_linked |-> o_last_k)
+  else $error("apv_tracks_batch stop linking of a frame that ended no run");
+
+  a_stop_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stop_valid && !i_stop_empty |->
+      (history_valid_r[stop_entry] && (history_frame_r[stop_entry] == i_stop_frame)) ||
+      (i_close_seen && (i_desc[i_close_slot].frame == i_stop_frame)))
+  else $error("apv_tracks_batch run end before the close of its last frame");
 `endif
 
 endmodule

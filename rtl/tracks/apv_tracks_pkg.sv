@@ -10,6 +10,7 @@ package apv_tracks_pkg;
   localparam int unsigned SCAN_DEPTH = 8;
   localparam int unsigned HISTORY = 32;
   localparam int unsigned HISTORY_W = 5;
+  localparam int unsigned RUN_ENDS = 4;
   localparam int unsigned OUT_RECORDS = 32;
   localparam int unsigned OUT_MARGIN = 8;
   localparam int unsigned REC_W = 128;

@@ -82,7 +82,9 @@ module apv_tracks_seq
 
     // End of batch
     input  logic               i_out_room,
+    input  logic               i_drops_counted,
     output logic               o_eob_push,
+    output logic               o_stop_linked,
     input  logic [COUNT_W-1:0] i_live_tracks
 );
 
@@ -497,7 +499,7 @@ module apv_tracks_seq
       end
 
       SEQ_EOB: begin
-        if (i_out_room) begin
+        if (i_out_room && i_drops_counted) begin
           o_eob_push = 1'b1;
           state_nxt  = SEQ_FINISH;
         end
@@ -632,6 +634,7 @@ module apv_tracks_seq
   assign o_close_seen = close_seen_r;
   assign o_close_slot = close_slot_r;
   assign o_frame_k = next_k_r;
+  assign o_stop_linked = (state_r == SEQ_FINISH) && (state_nxt == SEQ_IDLE) && !first_r && stop_r;
   assign o_latest = latest_r;
   assign o_idle = state_r == SEQ_IDLE;
   assign o_link_start = may_first || may_start;
@@ -662,6 +665,12 @@ module apv_tracks_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skipped_r && (state_r != SEQ_IDLE) |-> !walk_r && !claims_r)
   else $error("apv_tracks_seq skipped linking reads the store");
+
+  // The count history and the deadline both assume that frames close in number order
+  a_close_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close_seen_r && started_r |-> i_desc[close_slot_r].frame == latest_r + 1'b1)
+  else $error("apv_tracks_seq a frame closed out of number order");
 `endif
 
 endmodule

@@ -9,7 +9,6 @@ module apv_tracks_sweep
     input  logic                      i_start,
     input  sweep_mode_e               i_mode,
     output logic                      o_busy,
-    output logic                      o_counting,
     input  logic        [COUNT_W-1:0] i_hwm,
     input  logic                      i_claims,
     input  logic                      i_late,
@@ -306,7 +305,6 @@ module apv_tracks_sweep
   end
 
   assign o_busy = (step_r != STEP_IDLE) || i_start;
-  assign o_counting = step_r == STEP_COUNT;
 
 `ifndef SYNTHESIS
   a_start_idle :

@@ -204,6 +204,10 @@ module apv_tracks_table
       i_req_valid && (i_req.op != TABLE_ALLOC) |-> COUNT_W'(i_req.slot) < hwm_r)
   else $error("apv_tracks_table access above the high-water mark");
 
+  a_hwm_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hwm_r <= COUNT_W'(MAX_TRACKS))
+  else $error("apv_tracks_table high-water mark past MAX_TRACKS");
+
   a_free_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_count_r <= hwm_r)
   else $error("apv_tracks_table free count above the high-water mark");

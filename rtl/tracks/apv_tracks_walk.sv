@@ -116,7 +116,7 @@ module apv_tracks_walk
   logic      [  PART_COUNT_W-1:0] part_count     [CHAINS];
   particle_t                      part_out       [CHAINS];
 
-  // Stop for good once the walked slot is reopened; answers still in flight are dropped
+  // Stop for good once the walked slot is reopened, and drop the answers still in flight
   assign stopping = stopped_r || i_stop;
   assign bins_across = BINX_W'((i_width + 11'd15) >> 4);
   assign bins_down = (BINY_W + 1)'((i_height + 11'd15) >> 4);
@@ -368,6 +368,13 @@ module apv_tracks_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_part_valid |-> chain_r[oldest_r] != CHAIN_FREE)
   else $error("apv_tracks_walk particle from a free chain");
+
+  a_part_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_part_valid && !i_part_pop |=> stopping || (o_part_valid && $stable(
+      o_part
+  )))
+  else $error("apv_tracks_walk particle withdrawn or changed before it was taken");
 
   a_no_read_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ps_req_valid |-> !stopping)

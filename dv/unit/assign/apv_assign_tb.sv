@@ -241,11 +241,11 @@ module apv_assign_tb;
     int unsigned start;
     clear_valid = 1'b1;
     clear_count = COUNT_W'(count);
-    #1;
-    if (clear_done) fail("clear done high in the pulse cycle");
     start = cycle;
     @(negedge clk);
     clear_valid = 1'b0;
+    #1;
+    if ((count != 0) && clear_done) fail("clear done high in the cycle after the pulse");
     if (held_count != '0) fail($sformatf("held count %0d after a clear", held_count));
     while (!clear_done) begin
       if (claim_ready) fail("claim ready while clearing");
@@ -684,17 +684,22 @@ module apv_assign_tb;
       end
     join
     claim_valid = 1'b0;
+
+    // The readies are flops, so they fall at the first clock edge in reset
     repeat (hold) begin
+      @(negedge clk);
       #1;
       if (claim_ready || lookup_ready) fail("port ready during reset");
-      @(negedge clk);
     end
     rst_n = 1'b1;
     #1;
-    if (!clear_done || !claim_ready || !lookup_ready || lookup_rsp_valid || applied
+    if (!clear_done || claim_ready || lookup_ready || lookup_rsp_valid || applied
         || (held_count != '0)) begin
-      fail("ports not idle and ready in the first cycle after reset");
+      fail("ports not idle, or ready before the second cycle after reset");
     end
+    @(negedge clk);
+    #1;
+    if (!claim_ready || !lookup_ready) fail("ports not ready in the second cycle after reset");
     applied_count = 0;
     sent_count = 0;
   endtask
@@ -725,8 +730,7 @@ module apv_assign_tb;
 
     // Clear in the first cycle after reset
     #1;
-    if (!clear_done || !claim_ready || !lookup_ready)
-      fail("not ready in the first cycle after reset");
+    if (!clear_done) fail("clear not done in the first cycle after reset");
     clear_table(MAX_PARTICLES);
 
     $display("same-particle bursts");
