@@ -5,7 +5,7 @@ module apv_tracks_tb
 #(
     parameter int unsigned MAX_TRACKS = 64,
     parameter int MAXP = 96,
-    parameter int NF = 44,
+    parameter int NF = 4120,
     parameter int W = 128,
     parameter int H = 64,
     parameter int CYCLE_LIMIT = 1000000
@@ -112,6 +112,8 @@ module apv_tracks_tb
   int          reset_at;
   int          stop_mode;
   int          stall_frames;
+  int          age_mode;
+  int          cycle_limit;
   int          gap_low;
   int          gap_high;
   int          debug_k = -1;
@@ -121,6 +123,56 @@ module apv_tracks_tb
   int unsigned rng_state;
   int          errors = 0;
   int          cycle = 0;
+
+  // Sequencer states that the linking time and the give-up case watch
+  localparam int SEQ_IDLE = 0;
+  localparam int SEQ_FIRST = 1;
+  localparam int SEQ_CLEAR = 2;
+  localparam int SEQ_CLEAR_WAIT = 3;
+  localparam int SEQ_ROUND = 4;
+  localparam int SEQ_DRAIN = 5;
+  localparam int SEQ_COAST = 8;
+  localparam int SEQ_WALK = 9;
+  localparam int SEQ_FINISH = 13;
+
+  // Stand-in that the give-up case withholds from a planned linking
+  localparam int WITHHOLD_SEARCH = 1;
+  localparam int WITHHOLD_CLEAR = 2;
+  localparam int WITHHOLD_ROUND_LOOKUP = 3;
+  localparam int WITHHOLD_COAST_LOOKUP = 4;
+
+  // Give-up outcomes, as model_link takes them
+  localparam int GIVE_UP_AFTER_COAST = 1;
+  localparam int GIVE_UP_BEFORE_COAST = 2;
+
+  int giveup_mode = 0;
+  int giveup_plan[NF];
+  int giveup_pass[NF];
+  int giveup_finished[NF];
+  int giveup_release_at[NF];
+  bit giveup_released[NF];
+  int giveup_engaged[NF];
+
+  // Withhold a stand-in while the planned linking waits for the reopen of its frame-(k+1) slot
+  function automatic bit withheld(int plan);
+    int k;
+    k = int'(ctx.frame_k);
+    return giveup_mode != 0 && k < NF && giveup_plan[k] == plan && !giveup_released[k];
+  endfunction
+
+  // Hold searches back once the planned number of them has finished
+  function automatic bit searches_withheld();
+    return withheld(WITHHOLD_SEARCH) && giveup_finished[ctx.frame_k] >= giveup_pass[ctx.frame_k];
+  endfunction
+
+  // Hold look-ups back in the sequencer state that the plan waits in
+  function automatic bit lookups_withheld();
+    int state;
+    state = int'(dut.u_seq.state_r);
+    if (state inside {SEQ_ROUND, SEQ_DRAIN}) return withheld(WITHHOLD_ROUND_LOOKUP);
+    if (state == SEQ_COAST) return withheld(WITHHOLD_COAST_LOOKUP);
+    return 0;
+  endfunction
 
   function automatic int unsigned rand32();
     rng_state = rng_state ^ (rng_state << 13);
@@ -160,6 +212,7 @@ module apv_tracks_tb
 
   // Last frame of the run that holds frame k, or past the scene when no stop follows it
   function automatic int run_end(int k);
+    if (stop_mode == 0) return nframes + 2;
     for (int f = (k < 0) ? 0 : k; f < nframes; f++) begin
       if (stop_after[f]) return f;
     end
@@ -184,6 +237,35 @@ module apv_tracks_tb
     return (ax - bx) * (ax - bx) + (ay - by) * (ay - by);
   endfunction
 
+  // Draw at most 44 random frames whatever NF is, so that every seed keeps its scene
+  localparam int RANDOM_FRAMES = (NF < 44) ? NF : 44;
+
+  // Keep six particles still for the whole run, so that their tracks reach the largest age, and
+  // hide the first one every third frame from frame 4098 on, so that its track coasts at that age
+  task automatic make_still_scene();
+    for (int f = 0; f < nframes; f++) begin
+      int n;
+      n = 0;
+      for (int i = 0; i < 6; i++) begin
+        if (i == 0 && f >= 4098 && f % 3 == 0) continue;
+        fr_x[f][n]   = 300 + 600 * i;
+        fr_y[f][n]   = 200 + 300 * i;
+        fr_amp[f][n] = 100 + i;
+        fr_sat[f][n] = 0;
+        fr_fb[f][n]  = 0;
+        n++;
+      end
+      fr_count[f] = n;
+      fr_fifo_drops[f] = 0;
+      fr_cap_drops[f] = 0;
+      fr_link[f].r1 = 7'h14;
+      fr_link[f].r2 = 7'h0A;
+      fr_link[f].rb = 7'h22;
+      fr_link[f].max_cand = 3'd4;
+      fr_link[f].gap = 2'd1;
+    end
+  endtask
+
   // Generate moving particles with some clutter
   task automatic make_scene();
     int tx[MAXP], ty[MAXP], tvx[MAXP], tvy[MAXP], alive[MAXP];
@@ -196,7 +278,7 @@ module apv_tracks_tb
       tvy[i] = rand_range(-64, 64);
       alive[i] = 1;
     end
-    for (int f = 0; f < NF; f++) begin
+    for (int f = 0; f < RANDOM_FRAMES; f++) begin
       n = 0;
       for (int i = 0; i < total && n < MAXP - 4; i++) begin
         if (alive[i] == 0 && chance(10)) begin
@@ -568,6 +650,15 @@ module apv_tracks_tb
     end
   endtask
 
+  // Tracks that coasted at the largest age in the last linking of the model
+  int link_coasts_at_max;
+  int coasts_at_max = 0;
+  int trk_at_max = 0;
+
+  // Tracks that coasted and then ended in a give-up after the coast pass, which a walk cut before
+  // its first record would have left live
+  int coasted_ends;
+
   // One linking of the model. A late linking was cut in round cut_round before the first
   // search of kind cut_kind (0 established, 1 one-point) at slot cut_slot or later.
   task automatic model_link(int k, int flags, int cut_round, int cut_kind, int cut_slot,
@@ -590,6 +681,7 @@ module apv_tracks_tb
     n_new = 0;
     n_end = 0;
     stored = flags[3] ? 0 : n1;
+    link_coasts_at_max = 0;
 
     // A skipped linking, or one given up before its coast pass, ends every track late
     if (flags[1] || give_up == 2) begin
@@ -688,6 +780,7 @@ module apv_tracks_tb
           m_px[t]  = clamp(m_px[t] + m_vx[t], 32 * (W - 1));
           m_py[t]  = clamp(m_py[t] + m_vy[t], 32 * (H - 1));
           m_gap[t] = m_gap[t] + 1;
+          link_coasts_at_max += int'(m_age[t] >= 4095);
           m_age[t] = (m_age[t] >= 4095) ? 4095 : m_age[t] + 1;
         end
       end
@@ -695,9 +788,11 @@ module apv_tracks_tb
 
     // Update pass, or END stop for every track after the last linking of a run. A linking
     // given up before its walk ends every track left late instead.
+    coasted_ends = 0;
     if (give_up == 1) begin
       for (int t = 0; t < MT; t++) begin
         if (m_valid[t]) begin
+          coasted_ends += int'(!st_holds[t]);
           model_end(t, 2, fk1);
           n_end++;
         end
@@ -784,10 +879,14 @@ module apv_tracks_tb
   int late_cuts = 0;
   int late_mid_round = 0;
   int given_up = 0;
+  int given_up_before = 0;
+  int given_up_after = 0;
+  int given_up_coasted = 0;
   int linking_walk_cuts = 0;
   int walk_cuts = 0;
   int lost_batches = 0;
   int first_batches = 0;
+  int first_skipped = 0;
   int forced_seen = 0;
 
   task automatic plan_batches();
@@ -815,8 +914,9 @@ module apv_tracks_tb
   int perf_checked = 0;
 
   task automatic check_batch(bit is_first, int k, int flags);
-    int walk_records, live_at_start;
+    int walk_records, live_at_start, give_up;
     bit found;
+    give_up = (!is_first && k < NF) ? giveup_engaged[k] : 0;
     walk_records = 0;
     foreach (actual[i]) begin
       if (actual[i][127:124] == 4'd1 || actual[i][127:124] == 4'd2) walk_records++;
@@ -846,10 +946,33 @@ module apv_tracks_tb
       model_first(k, flags, flags[0] ? walk_records : MAXP);
       found = batch_matches();
       if (found && flags[0]) walk_cuts++;
+    end else if (give_up != 0) begin
+      // The reopen came before the update pass, so only a given-up linking matches
+      model_lists(k);
+      for (int r = 1; r <= 4 && !found; r++) begin
+        for (int kind = 0; kind < 2 && !found; kind++) begin
+          for (int c = 0; c <= MT && !found; c++) begin
+            model_restore();
+            model_link(k, flags, r, kind, c, 0, give_up);
+            found = batch_matches();
+            if (r == 4 || give_up == GIVE_UP_BEFORE_COAST) c = MT;
+          end
+        end
+      end
+      if (flags != 1) begin
+        fail($sformatf(
+             "given-up batch of frame %0d has flags %0d, not the late bit alone", k + 1, flags));
+      end
+      if (found && give_up == GIVE_UP_BEFORE_COAST) given_up_before++;
+      if (found && give_up == GIVE_UP_AFTER_COAST) begin
+        given_up_after++;
+        given_up_coasted += coasted_ends;
+      end
     end else begin
       model_lists(k);
       model_link(k, flags, 4, 0, 0, flags[0] ? walk_records : MAXP, 0);
       found = batch_matches();
+      if (found) coasts_at_max += link_coasts_at_max;
       for (int r = 1; r <= 3 && !found && flags[0]; r++) begin
         for (int kind = 0; kind < 2 && !found; kind++) begin
           for (int c = 0; c <= MT && !found; c++) begin
@@ -891,10 +1014,11 @@ module apv_tracks_tb
     if (!found) begin
       model_restore();
       if (is_first) model_first(k, flags, MAXP);
+      else if (give_up != 0) model_link(k, flags, 4, 0, 0, 0, give_up);
       else model_link(k, flags, 4, 0, 0, MAXP, 0);
       fail($sformatf(
            "%s batch of frame %0d differs from the model, %0d records against %0d",
-           is_first ? "first-frame" : "linking",
+           is_first ? "first-frame" : ((give_up != 0) ? "given-up" : "linking"),
            is_first ? k : k + 1,
            actual.size(),
            expected.size()
@@ -1049,7 +1173,7 @@ module apv_tracks_tb
         close_valid <= 1'b1;
         close_slot <= SLOT_W'(s);
         closed_frames++;
-        close_timer = deadline_mode ? close_period : rand_range(0, 300);
+        close_timer = deadline_mode ? close_period : rand_range(0, (age_mode != 0) ? 20 : 300);
         if (stop_after[f]) begin
           stop_waiting = f;
           stop_timer   = (stop_mode == 2) ? 0 : rand_range(0, 400);
@@ -1129,7 +1253,7 @@ module apv_tracks_tb
       if (clear_valid) begin
         clear_timer = int'(clear_count) / 4 + 2;
         clear_done <= 1'b0;
-      end else if (clear_timer > 0) begin
+      end else if (clear_timer > 0 && !withheld(WITHHOLD_CLEAR)) begin
         clear_timer--;
         if (clear_timer == 0) begin
           for (int i = 0; i < MAXP; i++) as_valid[i] = 0;
@@ -1175,7 +1299,7 @@ module apv_tracks_tb
         l.due = cycle + int'(LOOKUP_LATENCY);
         lookup_flight.push_back(l);
       end
-      lookup_ready <= chance(80);
+      lookup_ready <= chance(80) && !lookups_withheld();
       held = 0;
       for (int i = 0; i < MAXP; i++) held += int'(as_valid[i]);
       held_count <= COUNT_W'(held);
@@ -1212,14 +1336,15 @@ module apv_tracks_tb
           else jobs_established++;
         end
 
-        // Finish at most one due job per cycle
+        // Finish at most one due job per cycle, unless the give-up case holds the rest back
         for (int i = 0; i < pending.size(); i++) begin
-          if (pending[i].due <= cycle) begin
+          if (pending[i].due <= cycle && !searches_withheld()) begin
             job_t   j;
             claim_t c;
             int n, p[4], f1, f2, n1, n2;
             longint kk[4];
             j = pending[i].job;
+            if (int'(ctx.frame_k) < NF) giveup_finished[ctx.frame_k]++;
             pending.delete(i);
             if (ctx.empty_k1) fail("search job for an empty frame k+1");
             f1 = slot_frame[ctx.slot_k1];
@@ -1260,6 +1385,40 @@ module apv_tracks_tb
     end
   end
 
+  // Note whether the reopen of frame k+1 caught linking k waiting on a withheld stand-in, and
+  // release the stand-in a little later
+  always @(posedge i_clk) begin
+    if (i_rst_n && giveup_mode != 0) begin
+      if (close_valid) begin
+        int k, state;
+        k = slot_frame[close_slot] - 4;
+        state = int'(dut.u_seq.state_r);
+        if (k >= 0 && k + 5 < nframes && giveup_plan[k] != 0 && !giveup_released[k]) begin
+          if (state != SEQ_IDLE && int'(ctx.frame_k) == k) begin
+            case (giveup_plan[k])
+              WITHHOLD_SEARCH: if (pending.size() > 0) giveup_engaged[k] = GIVE_UP_BEFORE_COAST;
+              WITHHOLD_CLEAR: if (clear_timer > 0) giveup_engaged[k] = GIVE_UP_BEFORE_COAST;
+              WITHHOLD_ROUND_LOOKUP:
+              if (lookup_valid && state inside {SEQ_ROUND, SEQ_DRAIN})
+                giveup_engaged[k] = GIVE_UP_BEFORE_COAST;
+              default:
+              if (lookup_valid && state == SEQ_COAST) giveup_engaged[k] = GIVE_UP_AFTER_COAST;
+            endcase
+          end
+          giveup_release_at[k] = cycle + ((giveup_engaged[k] != 0) ? rand_range(2, 30) : 0);
+          if (giveup_engaged[k] != 0) begin
+            $display("give-up: frame %0d reopened while linking %0d waits in state %0d, plan %0d",
+                     k + 1, k, state, giveup_plan[k]);
+          end
+        end
+      end
+      for (int k = 0; k < nframes; k++) begin
+        if (!giveup_released[k] && giveup_release_at[k] >= 0 && cycle >= giveup_release_at[k])
+          giveup_released[k] = 1;
+      end
+    end
+  end
+
   // Host sink with back-pressure
   logic [63:0] first_beat;
   bit          have_first = 0;
@@ -1275,16 +1434,6 @@ module apv_tracks_tb
   int stat_born = 0, stat_ended = 0, stat_late = 0, stat_link = 0, stat_drop_late = 0;
   int stat_table = 0, stat_batches = 0, stat_lost = 0;
   int run_cycles = 0, run_search = 0, run_coast = 0, run_update = 0;
-
-  // Sequencer states that the linking time counts
-  localparam int SEQ_IDLE = 0;
-  localparam int SEQ_FIRST = 1;
-  localparam int SEQ_CLEAR = 2;
-  localparam int SEQ_CLEAR_WAIT = 3;
-  localparam int SEQ_ROUND = 4;
-  localparam int SEQ_COAST = 8;
-  localparam int SEQ_WALK = 9;
-  localparam int SEQ_FINISH = 13;
 
   // Check the ID bookkeeping of one record
   task automatic check_ids(int kind, int id);
@@ -1327,6 +1476,7 @@ module apv_tracks_tb
       end
       1, 2: begin
         if (batch_phase > 1) fail("walk record after the END records of the walk");
+        if (kind == 1 && record[15:0] == 16'd4095) trk_at_max++;
         batch_phase = 1;
         if (kind == 1) begin
           n_trk++;
@@ -1392,6 +1542,7 @@ module apv_tracks_tb
           fail("counts-lost batch reports counts");
         if (is_first && batch_end != 0) fail("first-frame batch ends tracks");
         if (is_first) first_batches++;
+        if (is_first && flags[1]) first_skipped++;
         n_link_drops += link_drops;
         if (flags[0]) n_eob_late++;
         if (flags[1]) n_skipped++;
@@ -1513,12 +1664,18 @@ module apv_tracks_tb
     live_ids_valid = '0;
     got_batches = 0;
     {n_trk, n_new, n_end, n_late, n_eob_late, n_stop, n_skipped} = '0;
-    {n_link_drops, n_late_drops, lost_batches, first_batches} = '0;
+    {n_link_drops, n_late_drops, lost_batches, first_batches, first_skipped} = '0;
     {batch_trk, batch_new, batch_end, batch_phase} = '0;
     {stat_born, stat_ended, stat_late, stat_link, stat_drop_late, stat_table} = '0;
     {stat_batches, stat_lost} = '0;
     perf_queue.delete();
     perf_checked = 0;
+    for (int k = 0; k < NF; k++) begin
+      giveup_finished[k] = 0;
+      giveup_release_at[k] = -1;
+      giveup_released[k] = 0;
+      giveup_engaged[k] = 0;
+    end
     plan_batches();
   endtask
 
@@ -1541,10 +1698,34 @@ module apv_tracks_tb
     if ($value$plusargs("debug_k=%d", debug_k));
     if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
     if (!$value$plusargs("stall=%d", stall_frames)) stall_frames = 0;
+    if ($value$plusargs("giveup=%d", giveup_mode));
+    if (!$value$plusargs("age=%d", age_mode)) age_mode = 0;
+    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = CYCLE_LIMIT;
+
+    // Give-up runs need linkings that reach their coast pass in time, so the host is quicker and
+    // the closes further apart
+    if (giveup_mode != 0) begin
+      host_ready_pct = rand_range(50, 100);
+      if (!$value$plusargs("period=%d", close_period)) close_period = rand_range(300, 900);
+    end
     $display(
         "apv_tracks_tb seed %0d, deadline mode %0d, stop mode %0d, %0d particles, %0d frames, gap %0d to %0d, host ready %0d%%",
         seed, deadline_mode, stop_mode, particles, nframes, gap_low, gap_high, host_ready_pct);
     make_scene();
+    if (age_mode != 0) make_still_scene();
+
+    // Plan every fourth linking of a give-up run, so that the linkings in between recover, and
+    // hold the coast pass of the second. The close of frame k+4 must reopen the slot of frame
+    // k+1, so frame k+5 must follow.
+    for (int k = 0; k < NF; k++) begin
+      giveup_plan[k] = 0;
+      giveup_pass[k] = 0;
+      if (giveup_mode != 0 && k % 4 == 1 && k + 5 < nframes) begin
+        giveup_plan[k] = (k == 5) ? WITHHOLD_COAST_LOOKUP :
+            rand_range(WITHHOLD_SEARCH, (k == 1) ? WITHHOLD_ROUND_LOOKUP : WITHHOLD_COAST_LOOKUP);
+        giveup_pass[k] = rand_range(0, 40);
+      end
+    end
 
     // Runs of one, two and many frames, and a stop after the last frame
     for (int f = 0; f < NF; f++) stop_after[f] = 0;
@@ -1575,7 +1756,7 @@ module apv_tracks_tb
     batches_due = due_k.size();
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
-    while (got_batches < batches_due && cycle < CYCLE_LIMIT) @(posedge i_clk);
+    while (got_batches < batches_due && cycle < cycle_limit) @(posedge i_clk);
     repeat (3000) @(posedge i_clk);
     if (got_batches != batches_due)
       fail($sformatf("%0d of %0d batches arrived", got_batches, batches_due));
@@ -1588,10 +1769,30 @@ module apv_tracks_tb
 
     // A long stall must skip linkings that start far behind the latest close
     if (stall_frames > 0) begin
-      $display("stall: %0d skipped batches, %0d with counts lost, linking up to %0d frames behind",
-               n_skipped, lost_batches, max_behind);
+      $display(
+          "stall: %0d skipped batches (%0d first-frame), %0d with counts lost, linking up to %0d frames behind",
+          n_skipped, first_skipped, lost_batches, max_behind);
       if (n_skipped == 0) fail("the host stall skipped no linking");
       if (stall_frames > 34 && lost_batches == 0) fail("the host stall lost no counts");
+      if (stop_mode != 0 && first_skipped == 0) fail("the host stall skipped no first-frame pass");
+    end
+
+    // The age run must saturate the age in the update pass and in the coast pass
+    if (age_mode != 0) begin
+      $display("age: %0d TRK records at age 4095, %0d tracks coasted at that age", trk_at_max,
+               coasts_at_max);
+      if (trk_at_max == 0) fail("no TRK record reached age 4095");
+      if (coasts_at_max == 0) fail("no track coasted at age 4095");
+    end
+
+    // Each give-up run must give linkings up both before and after their coast pass
+    if (giveup_mode != 0) begin
+      $display(
+          "giveup: %0d linkings given up before and %0d after the coast pass as planned (%0d coasted tracks ended), %0d more by chance",
+          given_up_before, given_up_after, given_up_coasted, given_up);
+      if (given_up_before == 0) fail("no planned linking was given up before its coast pass");
+      if (given_up_coasted == 0)
+        fail("no coasted track was ended by a give-up after the coast pass");
     end
 
     // The slot rule must have ended coasting tracks when the case asks for it
@@ -1605,8 +1806,9 @@ module apv_tracks_tb
       fail($sformatf("ended pulses %0d, END records %0d", stat_ended, n_end));
     if (stat_late != n_late)
       fail($sformatf("late pulses %0d, late END records %0d", stat_late, n_late));
+    // A cut walk hides the table drops that follow its last record, so a late run checks a floor
     if (stat_link != n_link_drops || stat_table + stat_drop_late != stat_link ||
-        (!deadline_mode && stat_table != m_table_drops)) begin
+        (deadline_mode ? stat_table < m_table_drops : stat_table != m_table_drops)) begin
       fail($sformatf(
            "drop pulses %0d link, %0d table, %0d late, EOB link drops %0d, model table drops %0d",
            stat_link,
