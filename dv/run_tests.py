@@ -36,6 +36,7 @@ STAT_REGISTERS = (
     (0x5C, "STAT_DROP_LINK"),
     (0x60, "STAT_DROP_TABLE"),
     (0x64, "STAT_LATE"),
+    (0x68, "STAT_INPUT_ERR"),
     (0x6C, "STAT_DROP_LATE"),
     (0x88, "STAT_ACCT_LOST"),
 )
@@ -44,7 +45,7 @@ KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cyc
          "host_stall_record", "host_stall_cycles", "check_peaks", "expect_acct_lost",
          "expect_late_recovery")
 COMPARE_MODES = ("exact", "accounting")
-TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS")
+TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS", "STAT_INPUT_ERR")
 
 
 def load_known_failures():
@@ -143,11 +144,13 @@ def write_stat_expectations(model_dir, case_dir, timing_free=False, numbering_fr
         "STAT_DROP_LINK": stats["drop_link"],
         "STAT_DROP_TABLE": stats["drop_table"],
         "STAT_LATE": 0,
+        "STAT_INPUT_ERR": model["input_errors"],
         "STAT_DROP_LATE": 0,
         "STAT_ACCT_LOST": stats.get("acct_lost", 0),
     }
     if numbering_free:
-        path.write_text("# frame numbers depend on timing, so no counter is compared with the model\n")
+        path.write_text("# frame numbers depend on timing, so no counter is compared with the model\n"
+                        f"# model {len(frames)} frames {model['input_errors']} input errors\n")
         return
     registers = [(addr, name) for addr, name in STAT_REGISTERS if not timing_free or name in TIMING_FREE]
     path.write_text("".join(f"{addr:02x} {values[name]} {name}\n" for addr, name in registers))

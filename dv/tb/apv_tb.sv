@@ -65,6 +65,7 @@ module apv_tb;
   );
 
   apv_tb_axil_master axil;
+  apv_tb_host_monitor monitor;
   apv_tb_reset reset;
   apv_tb_scoreboard scoreboard;
   apv_tb_sensor sensor;
@@ -97,9 +98,6 @@ module apv_tb;
     end
     if (rst_n && reset_edges == 2'd0 && $time > 0 && !pix_if.tready) begin
       fail("o_pix_tready low outside reset");
-    end
-    if (rst_n && reset_edges == 2'd0 && irq && axil != null && !axil.irq_enabled) begin
-      fail("o_irq high although IRQ_ENABLE was never set");
     end
   end
 
@@ -185,7 +183,14 @@ module apv_tb;
   // Compare the track and drop counters with the records, when the records depend on timing
   task automatic check_record_counters();
     bit [7:0] addr[6] = '{8'h4C, 8'h50, 8'h64, 8'h48, 8'h88, 8'h5C};
-    string name[6] = '{"STAT_BORN", "STAT_ENDED", "STAT_LATE", "STAT_TRACKS", "STAT_ACCT_LOST", "STAT_DROP_LINK"};
+    string name[6] = '{
+        "STAT_BORN",
+        "STAT_ENDED",
+        "STAT_LATE",
+        "STAT_TRACKS",
+        "STAT_ACCT_LOST",
+        "STAT_DROP_LINK"
+    };
     longint expected[6];
     bit [31:0] actual;
     bit [31:0] table_drops;
@@ -194,16 +199,22 @@ module apv_tb;
     int compared;
     int mismatches;
 
-    expected = '{scoreboard.accounting.born, scoreboard.accounting.ended, scoreboard.accounting.ended_late,
-                 scoreboard.accounting.live.size(), scoreboard.accounting.lost_batches,
-                 scoreboard.accounting.link_drop_total};
+    expected = '{
+        scoreboard.accounting.born,
+        scoreboard.accounting.ended,
+        scoreboard.accounting.ended_late,
+        scoreboard.accounting.live.size(),
+        scoreboard.accounting.lost_batches,
+        scoreboard.accounting.link_drop_total
+    };
 
     // Link drops of a batch with lost counts are not in its EOB, so the sum only holds without one
     compared = (scoreboard.accounting.lost_batches == 0) ? 6 : 5;
     for (int i = 0; i < compared; i++) begin
       axil.read(addr[i], actual, resp);
       if (64'(actual) != expected[i]) begin
-        $display("%s (0x%02h) reads %0d, the records give %0d", name[i], addr[i], actual, expected[i]);
+        $display("%s (0x%02h) reads %0d, the records give %0d", name[i], addr[i], actual,
+                 expected[i]);
         mismatches++;
       end
     end
@@ -224,7 +235,7 @@ module apv_tb;
     bit [31:0] lost;
     bit [31:0] status;
     bit [31:0] enable;
-    bit [1:0] resp;
+    bit [ 1:0] resp;
 
     if (scoreboard.accounting.lost_batches == 0) begin
       fail("no EOB had the counts-lost bit, so linking never fell 32 frames behind");
@@ -233,13 +244,180 @@ module apv_tb;
     axil.read(8'h20, status, resp);
     axil.read(8'h24, enable, resp);
     if (lost != 32'(scoreboard.accounting.lost_batches)) begin
-      fail($sformatf("STAT_ACCT_LOST reads %0d, %0d EOB records had the counts-lost bit", lost,
-                     scoreboard.accounting.lost_batches));
+      fail($sformatf(
+           "STAT_ACCT_LOST reads %0d, %0d EOB records had the counts-lost bit",
+           lost,
+           scoreboard.accounting.lost_batches
+           ));
     end
-    if (!status[4]) fail($sformatf("IRQ_STATUS reads 0x%08h, accounting lost (bit 4) is clear", status));
+    if (!status[4])
+      fail($sformatf("IRQ_STATUS reads 0x%08h, accounting lost (bit 4) is clear", status));
     if (enable[4] && !irq) fail("accounting lost is enabled and set, but o_irq is low");
-    note($sformatf("accounting lost: %0d batches flagged, STAT_ACCT_LOST %0d, IRQ_STATUS 0x%08h, o_irq %0d",
-                   scoreboard.accounting.lost_batches, lost, status, irq));
+    note($sformatf(
+         "accounting lost: %0d batches flagged, STAT_ACCT_LOST %0d, IRQ_STATUS 0x%08h, o_irq %0d",
+         scoreboard.accounting.lost_batches,
+         lost,
+         status,
+         irq
+         ));
+  endtask
+
+  // Compare the interrupt state and the linking figures with the records, once every record has left
+  task automatic check_host_state();
+    bit [31:0] counter[bit [7:0]];
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [4:0] expected;
+    bit [4:0] known;
+    bit [31:0] status;
+    bit [31:0] enable;
+    longint unsigned drops;
+
+    // Read every counter, which the monitor also holds against the records
+    for (int word = 8'h40; word <= 8'h88; word += 4) begin
+      axil.read(8'(word), data, resp);
+      counter[8'(word)] = data;
+    end
+    axil.read(8'h20, status, resp);
+    axil.read(8'h24, enable, resp);
+    repeat (4) @(posedge clk);
+
+    // Each interrupt cause from its own events, for the bits never cleared by a write
+    drops = 64'(counter[8'h54]) + 64'(counter[8'h58]) + 64'(counter[8'h5C]) + 64'(counter[8'h60]) +
+        64'(counter[8'h6C]);
+    expected[0] = monitor.batches > 0;
+    expected[1] = drops > 0;
+    expected[2] = monitor.late_end_records > 0;
+    expected[3] = counter[8'h68] > 0;
+    expected[4] = monitor.lost_batches > 0;
+    known = ~monitor.irq_cleared;
+    if (monitor.stat_cleared) begin
+      known[1] = 1'b0;
+      known[3] = 1'b0;
+    end
+    if (((status[4:0] ^ expected) & known) != '0) begin
+      fail($sformatf(
+           "IRQ_STATUS reads 0x%02h, the events give 0x%02h (%0d batches, %0d drops, %0d late END, %0d input errors, %0d batches with lost counts)",
+           status,
+           expected,
+           monitor.batches,
+           drops,
+           monitor.late_end_records,
+           counter[8'h68],
+           monitor.lost_batches
+           ));
+    end
+    if (!monitor.stat_cleared && 64'(counter[8'h54]) + 64'(counter[8'h58]) < monitor.detection_drops_reported) begin
+      fail($sformatf(
+           "STAT_DROP_FIFO %0d and STAT_DROP_CAP %0d add up to less than the %0d detection drops of the EOB records",
+           counter[8'h54],
+           counter[8'h58],
+           monitor.detection_drops_reported
+           ));
+    end
+    if (counter[8'h48] != 32'(monitor.live)) begin
+      fail($sformatf(
+           "STAT_TRACKS reads %0d, the records leave %0d tracks live", counter[8'h48], monitor.live
+           ));
+    end
+    if (irq != ((status[4:0] & enable[4:0]) != '0)) begin
+      fail($sformatf(
+           "o_irq is %0d with IRQ_STATUS 0x%02h and IRQ_ENABLE 0x%02h", irq, status, enable));
+    end
+
+    // Linking figures of the last batch
+    if (!monitor.stat_cleared) begin
+      if (monitor.batches == 0 && (counter[8'h70] | counter[8'h74] | counter[8'h78] | counter[8'h7C] |
+                                   counter[8'h80] | counter[8'h84]) != '0) begin
+        fail("a LINK figure is not 0, although no linking has finished");
+      end
+      if (counter[8'h84] < counter[8'h70]) begin
+        fail($sformatf("LINK_MAX reads %0d, below LINK_CYCLES %0d", counter[8'h84], counter[8'h70]
+             ));
+      end
+      if (64'(counter[8'h74]) + 64'(counter[8'h78]) + 64'(counter[8'h7C]) > 64'(counter[8'h70])) begin
+        fail($sformatf(
+             "LINK_SEARCH %0d, LINK_COAST %0d and LINK_UPDATE %0d add up to more than LINK_CYCLES %0d",
+             counter[8'h74],
+             counter[8'h78],
+             counter[8'h7C],
+             counter[8'h70]
+             ));
+      end
+      if (monitor.batches > 0 && counter[8'h80] != 32'(monitor.live_at_last_batch_start)) begin
+        fail($sformatf(
+             "LINK_TRACKS reads %0d, but %0d tracks were live when the last batch started",
+             counter[8'h80],
+             monitor.live_at_last_batch_start
+             ));
+      end
+      if (monitor.batches > 0 && monitor.last_batch_first_frame &&
+          (counter[8'h74] != '0 || counter[8'h78] != '0)) begin
+        fail($sformatf(
+             "the first frame of a run reads LINK_SEARCH %0d and LINK_COAST %0d, expected 0",
+             counter[8'h74],
+             counter[8'h78]
+             ));
+      end
+    end
+    note($sformatf(
+         "host: IRQ_STATUS 0x%02h (causes 0x%02h compared), o_irq %0d, LINK_CYCLES %0d, LINK_TRACKS %0d, %0d register reads checked",
+         status,
+         known,
+         irq,
+         counter[8'h70],
+         counter[8'h80],
+         monitor.reads_checked
+         ));
+  endtask
+
+  // Model totals written for a case whose frame numbers depend on timing
+  task automatic read_model_counts(string path, output int frames, output int errors);
+    int fd;
+    string line;
+
+    frames = -1;
+    errors = -1;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if ($sscanf(line, "# model %d frames %d input errors", frames, errors) == 2) break;
+      frames = -1;
+      errors = -1;
+    end
+    $fclose(fd);
+  endtask
+
+  // Count the starts of frame that the block ignored and the model numbered, once STAT_FRAMES settles
+  task automatic count_ignored_frames(int model_frames, output int ignored);
+    bit [31:0] frames;
+    bit [31:0] previous;
+    bit [1:0] resp;
+    int steady;
+
+    previous = '1;
+    for (int i = 0; i < 200 && steady < 5; i++) begin
+      repeat (1000) @(posedge clk);
+      axil.read(8'h40, frames, resp);
+      steady   = (frames == previous) ? steady + 1 : 0;
+      previous = frames;
+    end
+    if (steady < 5) fail("STAT_FRAMES did not settle within 200,000 cycles of the last beat");
+    ignored = model_frames - int'(frames);
+    if (ignored < 0) begin
+      fail($sformatf(
+           "STAT_FRAMES reads %0d, more than the %0d frames of the model", frames, model_frames));
+    end
+    scoreboard.expected_batches -= ignored;
+    note($sformatf(
+         "accounting: %0d of %0d frames numbered, so %0d starts of frame were ignored and %0d EOB records are expected",
+         frames,
+         model_frames,
+         ignored,
+         scoreboard.expected_batches
+         ));
   endtask
 
   // Run one case
@@ -269,6 +447,11 @@ module apv_tb;
     int check_peaks;
     int expect_acct_lost;
     int expect_late_recovery;
+    int model_frames;
+    int model_input_errors;
+    int ignored;
+    bit [31:0] input_errors;
+    bit [1:0] input_resp;
 
     // Read the knobs
     if (!$value$plusargs("case_dir=%s", case_dir)) begin
@@ -317,10 +500,16 @@ module apv_tb;
     // Build the environment
     reset_if.rst_n = 1'b0;
     axil = new(axil_if);
+    axil.stress_state = 32'(seed) ^ 32'h9E37_79B9;
+    if (axil.stress_state == 0) axil.stress_state = 1;
+    monitor = new(axil_if, rec_if);
     reset = new(reset_if, axil);
+    reset.monitor = monitor;
+    reset.pix = pix_if;
     scoreboard = new({case_dir, "/expected.txt"}, dump_path);
     if (check_peaks != 0) scoreboard.accounting.load_peaks({case_dir, "/peaks.txt"});
-    else note("accounting: frame numbers depend on timing, so peaks are not compared with the model");
+    else
+      note("accounting: frame numbers depend on timing, so peaks are not compared with the model");
     if (compare == "accounting") begin
       reason = "the case sets compare=accounting";
       reason_fd = $fopen({case_dir, "/compare_reason.txt"}, "r");
@@ -334,6 +523,7 @@ module apv_tb;
       fail($sformatf("+compare=%s, expected exact or accounting", compare));
     end
     sensor = new(pix_if, axil, reset, scoreboard, case_dir);
+    sensor.monitor = monitor;
     sensor.reset_beat = reset_beat;
     sensor.reset_record = reset_record;
     sensor.first_cycle = first_cycle != 0;
@@ -357,6 +547,7 @@ module apv_tb;
 
     // Reset the block and start the host side
     fork
+      monitor.run();
       sink.run();
       watchdog.run();
     join_none
@@ -378,6 +569,10 @@ module apv_tb;
 
     // Stream the case
     sensor.run();
+    read_model_counts({case_dir, "/stat_expected.txt"}, model_frames, model_input_errors);
+    ignored = -1;
+    if (!scoreboard.exact && check_peaks == 0 && batches < 0 && model_frames >= 0)
+      count_ignored_frames(model_frames, ignored);
     while (!scoreboard.complete()) @(posedge clk);
 
     // Wait two frame times, at least 20,000 cycles, for a record that should not come
@@ -389,6 +584,26 @@ module apv_tb;
     if (!scoreboard.exact && comparable) check_record_counters();
     if (expect_acct_lost != 0) check_accounting_lost();
     if (expect_late_recovery > 0) scoreboard.accounting.check_recovery(expect_late_recovery);
+    check_host_state();
+
+    // Every ignored start of frame is one input error, and the errors inside an ignored frame are not counted
+    if (ignored >= 0) begin
+      axil.read(8'h68, input_errors, input_resp);
+      if (input_errors < 32'(ignored) || input_errors > 32'(model_input_errors + ignored)) begin
+        fail($sformatf(
+             "STAT_INPUT_ERR reads %0d, outside %0d (the ignored starts of frame) to %0d (those plus the model's errors)",
+             input_errors,
+             ignored,
+             model_input_errors + ignored
+             ));
+      end
+      note($sformatf(
+           "counters: STAT_INPUT_ERR %0d, between the %0d ignored starts of frame and those plus the model's %0d",
+           input_errors,
+           ignored,
+           model_input_errors
+           ));
+    end
 
     scoreboard.close();
     $display("PASS %s: %0d records, %0d beats, %0d register reads, %0d resets, %0d cycles",

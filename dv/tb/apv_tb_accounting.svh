@@ -24,6 +24,7 @@ class apv_tb_accounting;
   int last_end_slot;
   bit [23:0] record_frames[$];
   bit points[string];
+  bit [31:0] coasted_late[$];
   bit outcome[bit [31:0]];
 
   // Tracks alive after the records so far, with what their records say about them
@@ -95,6 +96,7 @@ class apv_tb_accounting;
     phase = PHASE_ENDS;
     last_end_slot = -1;
     record_frames.delete();
+    coasted_late.delete();
     points.delete();
     outcome.delete();
   endfunction
@@ -252,8 +254,19 @@ class apv_tb_accounting;
         if (beat1[31:16] != 16'd0)
           violation(frame, $sformatf("END id %0d has amp %0d", id, beat1[31:16]));
 
-        // A stopped track has coasted in the coast and end pass of the same batch
+        // A stopped track has coasted in the coast and end pass of the same batch, and an established
+        // track that ends in a given-up linking has coasted there unless it held a particle
         expected_age = (section == PHASE_STOP) ? next_age(live_age[id]) : live_age[id];
+        if (section == PHASE_GIVEN_UP && !live_one_point[id] && age == next_age(live_age[id]))
+          expected_age = age;
+
+        // A given-up linking whose late END records keep the slot order looks like a deadline until its EOB
+        if (section == PHASE_ENDS && flags == 4'd2 && !live_one_point[id] && age == next_age(
+                live_age[id]
+            ) && age != live_age[id]) begin
+          expected_age = age;
+          coasted_late.push_back(id);
+        end
         if (age != expected_age) begin
           violation(frame, $sformatf(
                     "END id %0d reason %0d has age %0d, expected %0d%s",
@@ -356,6 +369,12 @@ class apv_tb_accounting;
     if (batch_cut_end > 0 && link_drops == 0) begin
       violation(frame,
                 "late END records after the walk, but no late drop shows that the walk was cut");
+    end
+    if (coasted_late.size() > 0 && (!late || skipped || batch_trk + batch_new > 0 || link_drops != stored)) begin
+      violation(frame, $sformatf(
+                "late END id %0d gives the coasted age, but the batch is not a given-up linking",
+                coasted_late[0]
+                ));
     end
     if (batch_given_up_end > 0 && (batch_trk + batch_new > 0 || link_drops != stored)) begin
       violation(frame, $sformatf(

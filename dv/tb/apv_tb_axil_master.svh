@@ -5,9 +5,9 @@ class apv_tb_axil_master;
   virtual apv_tb_axil_if vif;
   int writes;
   int reads;
-  bit irq_enabled;
   bit read_busy;
   int address_wait;
+  int unsigned stress_state;
 
   function new(virtual apv_tb_axil_if vif);
     this.vif = vif;
@@ -79,7 +79,6 @@ class apv_tb_axil_master;
     resp = vif.bresp;
     vif.bready <= 1'b0;
     writes++;
-    if (addr[7:2] == 6'h09 && strb[0] && data[4:0] != '0) irq_enabled = 1'b1;
 
     expected = expected_resp(addr);
     if (resp != expected) begin
@@ -123,6 +122,119 @@ class apv_tb_axil_master;
     if (addr[7:2] == '0 && data != 32'h4150_5610) fail($sformatf("ID reads 0x%08h", data));
   endtask
 
+  // Draw from a generator of its own, which takes nothing from the $urandom stream of the case
+  function int unsigned draw(int unsigned limit);
+    stress_state ^= stress_state << 13;
+    stress_state ^= stress_state >> 17;
+    stress_state ^= stress_state << 5;
+    return stress_state % (limit + 1);
+  endfunction
+
+  function bit [7:0] stress_address();
+    int unsigned pick;
+    pick = draw(15);
+    if (pick == 0) return 8'(draw(255));
+    if (pick < 4) return 8'(8'h04 + 4 * draw(7)) | 8'(draw(3));
+    if (pick < 12) return 8'(8'h04 + 4 * draw(8));
+    return 8'(4 * draw(8'h8C / 4));
+  endfunction
+
+  // Drive ready on one response channel until the given number of responses is taken
+  task automatic take_responses(bit read_channel, int count);
+    int taken;
+    int waited;
+
+    while (taken < count) begin
+      if (read_channel) vif.rready <= draw(3) != 0;
+      else vif.bready <= draw(3) != 0;
+      @(posedge vif.clk);
+      if (read_channel ? (vif.rvalid && vif.rready) : (vif.bvalid && vif.bready)) begin
+        taken++;
+        waited = 0;
+      end else if (++waited > 2000) begin
+        fail($sformatf(
+             "AXI4-Lite: %s response %0d of %0d did not come within 2000 cycles",
+             read_channel ? "read" : "write",
+             taken,
+             count
+             ));
+      end
+    end
+    if (read_channel) vif.rready <= 1'b0;
+    else vif.bready <= 1'b0;
+  endtask
+
+  // Offer a list of requests on one address channel, back to back or with short gaps
+  task automatic offer_requests(int channel, ref bit [7:0] addr[$], ref bit [31:0] data[$],
+                                ref bit [3:0] strb[$]);
+    int waited;
+
+    foreach (addr[i]) begin
+      repeat ((draw(2) == 0) ? draw(3) : 0) @(posedge vif.clk);
+      case (channel)
+        0: begin
+          vif.arvalid <= 1'b1;
+          vif.araddr  <= addr[i];
+          vif.arprot  <= 3'(draw(7));
+        end
+        1: begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr  <= addr[i];
+          vif.awprot  <= 3'(draw(7));
+        end
+        default: begin
+          vif.wvalid <= 1'b1;
+          vif.wdata  <= data[i];
+          vif.wstrb  <= strb[i];
+        end
+      endcase
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++waited > 2000)
+          fail($sformatf("AXI4-Lite: channel %0d request %0d never taken", channel, i));
+      end while (!(channel == 0 ? vif.arready : (channel == 1 ? vif.awready : vif.wready)));
+      case (channel)
+        0: vif.arvalid <= 1'b0;
+        1: vif.awvalid <= 1'b0;
+        default: vif.wvalid <= 1'b0;
+      endcase
+    end
+  endtask
+
+  // Reads and writes on all five channels at once, with the same word often on both sides
+  task automatic stress(int count);
+    bit [ 7:0] read_addr  [$];
+    bit [ 7:0] write_addr [$];
+    bit [31:0] write_data [$];
+    bit [ 3:0] write_strb [$];
+    bit [31:0] unused_data[$];
+    bit [ 3:0] unused_strb[$];
+    bit [ 7:0] addr;
+    bit [31:0] data;
+
+    for (int i = 0; i < count; i++) begin
+      addr = stress_address();
+      data = {16'(draw(16'hFFFF)), 16'(draw(16'hFFFF))};
+
+      // Keep STAT_CLEAR and IRQ_STATUS writes without effect, so the counters stay comparable
+      if ((addr & 8'hFC) inside {8'h20, 8'h28}) data = '0;
+      write_addr.push_back(addr);
+      write_data.push_back(data);
+      write_strb.push_back(4'(draw(15)));
+      read_addr.push_back((draw(1) == 0) ? addr : stress_address());
+    end
+    fork
+      offer_requests(0, read_addr, unused_data, unused_strb);
+      offer_requests(1, write_addr, write_data, write_strb);
+      offer_requests(2, write_addr, write_data, write_strb);
+      take_responses(1'b1, count);
+      take_responses(1'b0, count);
+    join
+    reads += count;
+    writes += count;
+  endtask
+
   // Look for both write channels ready before the next edge, for at most limit cycles
   task wait_write_ready(int limit);
     for (int i = 0; i < limit; i++) begin
@@ -160,14 +272,13 @@ class apv_tb_axil_master;
       if (aw_done && w_done) break;
       @(posedge vif.clk);
       aw_done |= vif.awready;
-      w_done  |= vif.wready;
+      w_done |= vif.wready;
     end
     vif.bready <= 1'b1;
     do @(posedge vif.clk); while (!vif.bvalid);
     resp = vif.bresp;
     vif.bready <= 1'b0;
     writes++;
-    if (addr[7:2] == 6'h09 && data[4:0] != '0) irq_enabled = 1'b1;
     expected = expected_resp(addr);
     if (resp != expected) begin
       fail($sformatf(
@@ -182,8 +293,9 @@ class apv_tb_axil_master;
 
     read(addr, data, resp);
     if ((data & mask) != (expected & mask)) begin
-      fail($sformatf("read 0x%02h returned 0x%08h, expected 0x%08h (mask 0x%08h)", addr, data,
-                     expected, mask));
+      fail($sformatf(
+           "read 0x%02h returned 0x%08h, expected 0x%08h (mask 0x%08h)", addr, data, expected, mask
+           ));
     end
     note($sformatf("axil: read 0x%02h = 0x%08h as expected", addr, data));
   endtask

@@ -27,6 +27,7 @@ package apv_tb_pkg;
   endfunction
 
   `include "apv_tb_axil_master.svh"
+  `include "apv_tb_host_monitor.svh"
   `include "apv_tb_reset.svh"
   `include "apv_tb_accounting.svh"
   `include "apv_tb_scoreboard.svh"

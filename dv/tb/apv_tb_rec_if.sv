@@ -8,4 +8,13 @@ interface apv_tb_rec_if (
   logic        tready;
   logic [63:0] tdata;
   logic        tlast;
+
+  // Check that an offered beat is held unchanged until it is taken
+  beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ))
+  else $error("record stream: TVALID dropped or TDATA or TLAST changed before TREADY");
 endinterface

@@ -6,6 +6,7 @@ class apv_tb_sensor;
   apv_tb_axil_master axil;
   apv_tb_reset reset;
   apv_tb_scoreboard scoreboard;
+  apv_tb_host_monitor monitor;
   string case_dir;
   string beats_path;
   int stall_pct;
@@ -63,8 +64,9 @@ class apv_tb_sensor;
       if ($fgets(line, fd) == 0) break;
       line_number++;
       if (line.len() <= 1) continue;
-      if ($sscanf(line, "%d %s %h %h %h", beat, kind, addr, data, extra) != 5 ||
-          !(kind inside {"W", "S", "R", "I"})) begin
+      if ($sscanf(
+              line, "%d %s %h %h %h", beat, kind, addr, data, extra
+          ) != 5 || !(kind inside {"W", "S", "R", "I"})) begin
         fail($sformatf("%s line %0d unparsed: %s", path, line_number, line));
       end
       if (reg_beat.size() > 0 && beat < reg_beat[$]) begin
@@ -80,7 +82,7 @@ class apv_tb_sensor;
   endfunction
 
   // Make one register access due before a beat
-  task access(int index);
+  task access (int index);
     case (reg_kind[index])
       "W": axil.write(reg_addr[index], reg_data[index], 4'(reg_extra[index]));
       "R": axil.check_read(reg_addr[index], reg_data[index], reg_extra[index]);
@@ -110,18 +112,80 @@ class apv_tb_sensor;
       axil.offer_write(reg_addr[index], reg_data[index], 4'(reg_extra[index]), 1'b1);
     end
     @(posedge vif.clk);
-    taken = vif.tready;
+    taken   = vif.tready;
     aw_done = axil.vif.awready;
-    w_done = axil.vif.wready;
+    w_done  = axil.vif.wready;
     if (!taken) fail($sformatf("beat %0d offered with a write was not taken at once", beats_sent));
     if (!aw_done || !w_done) begin
-      fail($sformatf("write 0x%02h offered with beat %0d was not taken in the same cycle (awready %0d wready %0d)",
-                     reg_addr[index], beats_sent, aw_done, w_done));
+      fail($sformatf(
+           "write 0x%02h offered with beat %0d was not taken in the same cycle (awready %0d wready %0d)",
+           reg_addr[index],
+           beats_sent,
+           aw_done,
+           w_done
+           ));
     end
-    note($sformatf("sensor: write 0x%02h = 0x%08h taken in the cycle of beat %0d (tuser %0d)",
-                   reg_addr[index], reg_data[index], beats_sent, tuser));
+    note($sformatf(
+         "sensor: write 0x%02h = 0x%08h taken in the cycle of beat %0d (tuser %0d)",
+         reg_addr[index],
+         reg_data[index],
+         beats_sent,
+         tuser
+         ));
     vif.tvalid <= 1'b0;
     axil.finish_write(reg_addr[index], reg_data[index], aw_done, w_done);
+  endtask
+
+  // A reset placed after a record must cut a batch that the host holds back, before its linking finishes
+  task check_held_output();
+    bit [31:0] cycles;
+    bit [31:0] tracks;
+    bit [1:0] resp;
+    int batch_records;
+    int finished_live;
+    int running_live;
+    string cut;
+
+    axil.read(8'h70, cycles, resp);
+    axil.read(8'h80, tracks, resp);
+    batch_records = monitor.batch_records;
+    finished_live = monitor.live_at_last_batch_start;
+    running_live = monitor.live_at_batch_start;
+    cut = $sformatf(
+        "reset after %0d records, %0d of them in the batch in progress",
+        scoreboard.received,
+        batch_records
+    );
+    if (!monitor.rec.tvalid) fail($sformatf("%s: no record beat waits at the output", cut));
+    if (batch_records == 0) fail($sformatf("%s: the reset cuts no batch", cut));
+
+    // The LINK figures still describe the linking before, or no linking when this is the first batch
+    if (monitor.batches == 0) begin
+      if (cycles != 0) begin
+        fail($sformatf(
+             "%s: LINK_CYCLES reads %0d, so the first linking after reset has finished", cut, cycles
+             ));
+      end
+    end else if (finished_live == running_live) begin
+      fail($sformatf(
+           "%s: %0d tracks were live at the start of both linkings, so LINK_TRACKS cannot tell whether the batch's linking has finished",
+           cut,
+           running_live
+           ));
+    end else if (tracks != 32'(finished_live)) begin
+      fail($sformatf(
+           "%s: LINK_TRACKS reads %0d, not %0d, so the linking of the batch in progress has finished",
+           cut,
+           tracks,
+           finished_live
+           ));
+    end
+    note($sformatf(
+         "sensor: %s, whose linking has not finished (LINK_CYCLES %0d, LINK_TRACKS %0d)",
+         cut,
+         cycles,
+         tracks
+         ));
   endtask
 
   // Read the next beat, returning 0 at the end of the file
@@ -168,10 +232,11 @@ class apv_tb_sensor;
         if (reset_record >= 0) begin
           note($sformatf("sensor: waiting for record %0d to reset", reset_record));
           while (scoreboard.received < reset_record) @(posedge vif.clk);
+          check_held_output();
         end
-        note($sformatf("sensor: reset before beat %0d, after %0d records", beats_sent,
-                       scoreboard.received));
-        reset.apply($urandom_range(4, 40));
+        note($sformatf(
+             "sensor: reset before beat %0d, after %0d records", beats_sent, scoreboard.received));
+        reset.apply($urandom_range(4, 40), 1'b0, 1'b1);
         scoreboard.restart({case_dir, "/expected_after_reset.txt"});
         scoreboard.accounting.load_peaks({case_dir, "/peaks_after_reset.txt"});
         for (int i = 0; i < write_index; i++) begin
@@ -182,7 +247,7 @@ class apv_tb_sensor;
       // Finish the accesses due before this beat
       while (write_index < reg_beat.size() && longint'(reg_beat[write_index]) <= beats_sent &&
              !(reg_kind[write_index] == "S" && longint'(reg_beat[write_index]) == beats_sent)) begin
-        access(write_index);
+        access (write_index);
         write_index++;
       end
 
@@ -231,13 +296,17 @@ class apv_tb_sensor;
       tlast = next_tlast;
     end
     $fclose(fd);
+    if (reset_beat >= beats_sent) begin
+      fail($sformatf(
+           "reset_beat %0d lies beyond the %0d beats of the stream", reset_beat, beats_sent));
+    end
 
     // Finish accesses placed after the last beat
     while (write_index < reg_beat.size()) begin
       if (reg_kind[write_index] == "S") begin
         axil.write(reg_addr[write_index], reg_data[write_index], 4'(reg_extra[write_index]));
       end else begin
-        access(write_index);
+        access (write_index);
       end
       write_index++;
     end
