@@ -42,6 +42,8 @@ class Population:
         self.y = np.zeros(0)
         self.vx = np.zeros(0)
         self.vy = np.zeros(0)
+        self.ax = np.zeros(0)
+        self.ay = np.zeros(0)
         self.amplitude = np.zeros(0)
         self.diameter = np.zeros(0)
         self.ident = np.zeros(0, dtype=np.int64)
@@ -49,7 +51,7 @@ class Population:
         self.first = np.zeros(0, dtype=np.int64)
         self.last = np.zeros(0, dtype=np.int64)
 
-    def add(self, x, y, amplitude, diameter, kind, vx=None, vy=None, frames=None):
+    def add(self, x, y, amplitude, diameter, kind, vx=None, vy=None, frames=None, ax=None, ay=None):
         count = len(x)
         zeros = np.zeros(count)
         first, last = frames if frames is not None else (0, 1 << 30)
@@ -59,6 +61,8 @@ class Population:
         self.y = np.concatenate([self.y, y])
         self.vx = np.concatenate([self.vx, zeros if vx is None else vx])
         self.vy = np.concatenate([self.vy, zeros if vy is None else vy])
+        self.ax = np.concatenate([self.ax, zeros if ax is None else ax])
+        self.ay = np.concatenate([self.ay, zeros if ay is None else ay])
         self.amplitude = np.concatenate([self.amplitude, amplitude])
         self.diameter = np.concatenate([self.diameter, diameter])
         self.ident = np.concatenate([self.ident, np.arange(self.next_id, self.next_id + count)])
@@ -113,6 +117,8 @@ class Flow:
         self.centre = np.array(spec.get("centre", [(width - 1) / 2, (height - 1) / 2]), dtype=float)
         self.velocity = np.array(spec.get("velocity", [0.0, 0.0]), dtype=float)
         self.step = float(spec.get("step", 1.0))
+        self.period = float(spec.get("period", 8.0))
+        self.steps_taken = 0
         reach = math.hypot(width, height) / 2
         if self.kind == "lamb_oseen":
             self.core = float(spec.get("core_radius", min(width, height) / 8))
@@ -124,6 +130,7 @@ class Flow:
         self.max_displacement = {
             "still": 0.0,
             "uniform": float(np.hypot(*self.velocity)),
+            "oscillating": float(np.hypot(*self.velocity)),
             "lamb_oseen": getattr(self, "peak", 0.0),
             "rotating": float(spec.get("max_displacement", 0.0)) * reach / getattr(self, "radius", reach),
             "random_walk": 4 * self.step,
@@ -137,6 +144,10 @@ class Flow:
     def advance(self, rng, x, y):
         if self.kind == "uniform":
             return x + self.velocity[0], y + self.velocity[1]
+        if self.kind == "oscillating":
+            phase = math.cos(2 * math.pi * self.steps_taken / self.period)
+            self.steps_taken += 1
+            return x + phase * self.velocity[0], y + phase * self.velocity[1]
         if self.kind == "random_walk":
             return x + rng.normal(0, self.step, len(x)), y + rng.normal(0, self.step, len(y))
         if not self.circular:
@@ -217,6 +228,8 @@ class Scene:
                 vx=np.array([float(feature.get("vx", 0.0))]),
                 vy=np.array([float(feature.get("vy", 0.0))]),
                 frames=feature.get("frames"),
+                ax=np.array([float(feature.get("ax", 0.0))]),
+                ay=np.array([float(feature.get("ay", 0.0))]),
             )
             return
         if kind == "corners":
@@ -313,6 +326,8 @@ class Scene:
         moving = population.kind == OWN_VELOCITY
         population.x[moving] += population.vx[moving]
         population.y[moving] += population.vy[moving]
+        population.vx[moving] += population.ax[moving]
+        population.vy[moving] += population.ay[moving]
 
     def background(self, rows):
         level = np.zeros((rows, self.width))
