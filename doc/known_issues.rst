@@ -16,6 +16,8 @@ Missed targets and checks not run
      - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +111.8 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Only ``apv_regs`` is laid out to the end: routed, no DRC violation, no negative setup or hold slack at either corner. ``apv_detect`` (75,653 cells) is split, and its threshold stage missed after two attempts: the first stopped at pin placement because its 5,377 port bits did not fit the die edge, and the second, at 25% utilization, was stopped in detailed routing when the machine ran short of memory. Its best figure, after global routing, is -3.5 ps of setup slack at the slow corner on 4 output ports driven by one flop. The other units, the rest of ``apv_detect`` and the top were not run, and those runs used the design before the storage was mapped to 71 macros. ``apv_search`` (137,126 cells) needs a split at its lanes that is not set up.
+   * - Register rules not checked
+     - The testbench does not reach counter saturation at 0xFFFFFFFF or the ``LINK`` figures holding there in simulation. The rules for an event in the same cycle as a clear, an event in the same cycle as the clearing write of its status bit and a counter read in the same cycle as its event are not checked, because the event cycle is not visible at the ports. ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
 
 Behaviour to be aware of
 ------------------------
@@ -28,6 +30,8 @@ Behaviour to be aware of
      - Reason
    * - Counts lost after a very long host stall
      - The stored counts and detection drops that a skipped linking reports are kept for the last 32 closed frames. If the host holds the record stream until linking falls further behind, the batches of the frames whose counts were lost report zeros with the counts-lost bit set, ``STAT_ACCT_LOST`` counts them and the accounting-lost interrupt is raised. The accounting rule does not hold for those frames.
+   * - Run ends behind a stalled linking
+     - ``apv_tracks`` queues the last frame numbers of up to four ended runs until their stop linkings finish. A fifth run that ends while one linking is stalled behind all four closes without its stop batch. This needs four stops and restarts within one long host stall.
    * - Claim rate
      - ``apv_assign`` accepts one claim every second cycle, and an eviction takes one more slot, because every claim needs a read and a write on each one-port macro (claim table and round state), which have no write mask. The linking time figures include this.
    * - One-point key
@@ -45,11 +49,11 @@ Timing-dependent outcomes
    * - Peak FIFO drops
      - The reference model assumes no FIFO drop, so a case that drops peaks at the FIFO (``peak_fifo_full``) is checked by its accounting only.
    * - Late, skipped and cut linkings
-     - The reference model has no late path. The cases ``host_stall_deadline``, ``host_stall_late``, ``host_stall_cut_walk``, ``host_stall_counts_lost``, ``late_start_recovery``, ``reset_mid_linking`` and ``reset_mid_output_backpressure`` are checked by accounting, order and flags, not record by record. Their stalls are tuned in cycles, so a much faster or slower linking could make a case miss its purpose. Each of them except ``reset_mid_output_backpressure`` lists the records it must produce (a late batch, a late END record, counts lost), so such a drift fails the case.
-   * - Ignored narrow start of frame
-     - A narrower frame that follows with too little blanking is ignored by the RTL. The model does not predict it, so ``narrow_frame_ignored`` is checked by accounting and a batch count worked out by hand.
+     - The reference model has no late path. The cases ``host_stall_deadline``, ``host_stall_late``, ``host_stall_cut_walk``, ``host_stall_counts_lost``, ``late_start_recovery`` and ``reset_mid_linking`` are checked by accounting, order and flags, not record by record. Their stalls are tuned in cycles, so a much faster or slower linking could make a case miss its purpose. Each of them lists the records it must produce (a late batch, a late END record, counts lost), so such a drift fails the case. ``reset_mid_output_backpressure`` is compared record by record, and the testbench checks at its reset that a record beat is waiting, that the host is inside the batch of frame 1 and that ``LINK_TRACKS`` shows the linking of that batch unfinished.
+   * - Ignored starts of frame
+     - A narrower frame that follows with too little blanking is ignored by the RTL. The model does not predict it, so ``narrow_frame_ignored`` is checked by accounting and a batch count worked out by hand. A start of frame is also ignored while the peak FIFO is congested, which needs broken frames in quick succession. ``malformed_marker_flood`` is checked by accounting, with its EOB count taken from ``STAT_FRAMES`` once it settles (the frames the model numbers less ``STAT_FRAMES`` were ignored) and ``STAT_INPUT_ERR`` only bounded, between the ignored starts of frame and those plus the errors the model counts, because the malformed beats inside an ignored frame are not counted and which frames are ignored depends on timing.
    * - Cut walk and given-up linking
-     - When a reopened frame-(k+1) slot cuts the update pass before it reports any particle, the records look the same as those of a linking given up before its update pass, and the testbench accepts either. The tracks unit testbench does not reach a linking given up before its update pass; that path was checked by reading the RTL.
+     - When a reopened frame-(k+1) slot cuts the update pass before it reports any particle, the records can look the same as those of a linking given up before its update pass, so the top-level testbench accepts either. The tracks unit testbench tells them apart. Its give-up runs (``make unit-tracks``, mode giveup) hold back a search, the claim table clear or a round-state look-up until the slot is reopened, so that linkings are given up both before and after their coast pass, and every record and flag of those batches is compared with the testbench's reference.
 
 Weaknesses found
 ----------------
@@ -69,8 +73,14 @@ Weaknesses found
    * - Search area
      - Each search lane keeps 12 jobs in flight, each with a sorted list of up to 8 candidates in flops, so ``apv_search`` holds about 22,000 flops, about twice the flops of the lanes before one-point tracks. Eight jobs per lane would save about 6,000 flops and take the first linking of a run to 327,422 cycles (``make measure-linktime`` on a copy), close to the limit. Keeping the lists in a register-file macro would need unsorted lists and was not tried.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator, and both pass against the model. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. The netlist simulated is that of ``make synth`` on the RTL as it stands. No routed netlist has been simulated.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator, and both pass against the model. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. Only ``apv_regs`` has a routed netlist, and its three runs pass. The netlists of ``apv_assign`` after global routing, of ``apv_fit`` and ``apv_pstore`` after clock tree synthesis and the synthesized ``apv_tracks`` also pass their unit testbenches, but no routed netlist of those blocks, nor any netlist of ``apv_ingest``, ``apv_detect`` or ``apv_search``, has been simulated. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist. Those runs used the RTL of the layouts, before this release's changes to ``apv_tracks``, ``apv_assign``, ``apv_fit`` and ``apv_ingest``.
    * - Register file collisions
      - A read and a write of the same word of an ``apv_ram_1r1w`` in one cycle is illegal and caught by an assertion, because the register-file macros do not state what such a read returns. The wrapper has no bypass.
    * - Count history flops
      - ``apv_tracks`` keeps a 32-entry history of frame counts (32 x 35 bits) in flops for skipped linkings. It is not in the architecture's register list.
+   * - First frame after lost counts
+     - No test reaches the first-frame pass of a run whose frame counts have already left the 32-frame history. That arm of ``apv_tracks_seq`` was checked only by reading the RTL.
+   * - Unit outputs from unit inputs
+     - Some unit outputs still depend on unit inputs in the same cycle, which the layout's port budgets (inputs 700 ps after the edge, outputs gone 400 ps after it) cannot meet: the request ready of ``apv_pstore`` (same-cycle arbitration), the job ready and claim valid of ``apv_search`` (abort and context compare), and the store request valid of ``apv_tracks``, which must see a reopened slot in the same cycle, because a registered request would report the blank answer of a just-reopened slot as a particle. The input ready of ``apv_pstore_fill``, the ingest pixel ready, the record valid and the AXI4-Lite readies are gated by the reset alone, and the record data leave ``apv_tracks`` through the read multiplexer of its output FIFO rather than from a flop. ``make synth`` meets timing with the units flattened, so only the per-unit layout sees these paths.
+   * - Unused bits and unreset registers
+     - The frame bit of the peak and end-of-frame entries of the peak FIFO and the field ``slot_k`` of the linking context are carried but read nowhere. The geometry, black level, frame bit and zero-row position registers of ``apv_ingest`` have no reset, because each is written at a start of frame or frame end before it is read. ``apv_ingest`` keeps two multiplexers on ``new_frame`` that cannot switch, listed among the coverage exclusions.

@@ -135,7 +135,7 @@ If frame k+3 closes first, linking k issues no further search. Claims already ap
 
 A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit. A track that already coasted in the coast and end pass of that linking ends with its coasted position and age.
 
-The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it.
+The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it. Phase 1 includes the cycle in which round 3 finishes, so a deadline in that cycle sets the late bit although every search has finished, and the batch then has no late END record.
 
 The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 for both, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
 

@@ -39,7 +39,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 | `doc/known_issues.rst` | What is missing or fails, with reasons |
 | `syn/README.rst` | Synthesis, storage and timing |
 | `syn/pnr/README.rst` | Layout in the OpenROAD flow |
-| `dv/gls/README.rst` | Gate-level simulation of the synthesized netlist |
+| `dv/gls/README.rst` | Gate-level simulation of the synthesized netlist and of laid-out blocks |
 | `dv/scene/README.rst` | Scene generator and case files |
 
 ## Building and testing
