@@ -7,6 +7,7 @@ PNR_RESULTS := $(PNR_DIR)/results/asap7
 
 # Blocks hardened inside a unit before the unit itself
 PNR_PARTS_apv_detect := apv_detect_thresh
+PNR_PARTS_apv_search := apv_search_lane
 
 # Run the flow's own Makefile without this Makefile's command-line variables
 PNR_FLOW := cd $(PNR_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
@@ -34,8 +35,16 @@ pnr:
 ifneq ($(BLOCK),)
 	@test -f syn/pnr/$(BLOCK)/config.mk || { echo "pnr: no block $(BLOCK), pick one of $(PNR_BLOCKS)"; exit 1; }
 	$(foreach part,$(PNR_PARTS_$(BLOCK)),$(call pnr_block,syn/pnr/$(BLOCK)/$(part),$(part),apv_top_$(BLOCK)_$(part)))
+ifeq ($(PNR_STEP),)
 	$(call pnr_block,syn/pnr/$(BLOCK),$(BLOCK),apv_top_$(BLOCK))
 	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(foreach part,$(PNR_PARTS_$(BLOCK)),apv_top_$(BLOCK)_$(part)) apv_top_$(BLOCK)
+else ifeq ($(PNR_PARTS_$(BLOCK)),)
+	$(call pnr_block,syn/pnr/$(BLOCK),$(BLOCK),apv_top_$(BLOCK))
+	@echo "pnr: stopped at $(PNR_STEP), so no layout report"
+else
+	@# The unit reads the abstracts of its parts, which only a whole layout of each part writes
+	@echo "pnr: stopped at $(PNR_STEP) of $(PNR_PARTS_$(BLOCK)), so $(BLOCK) and the layout report are not run"
+endif
 else
 	@# A block that misses timing still serves as a macro, so only a missing abstract stops the top
 	@for block in $(PNR_BLOCKS); do \

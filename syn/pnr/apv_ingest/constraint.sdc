@@ -4,20 +4,26 @@ set period 2083
 create_clock -name clk -period $period [get_ports i_clk]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
+# Count the port delays from the clock at a flop of this block
+# The top-level clock tree balances the clock pin of every block against the insertion delay inside it,
+# so a flop of the sending block and a flop of this block see the edge at about the same time. Every
+# port delay below is therefore given against the clock at one flop of this block (-reference_pin),
+# which charges this block's own clock tree to neither side of a port.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
 # Budget the unit ports
 # Every unit port is driven by a flop of the sending unit and ends in logic ahead of a flop of the
-# receiving unit. At the slow corner the sending block gets 400 ps for its clock tree, clock-to-output
-# and port buffer, and the top-level route between two blocks gets 300 ps. An input therefore arrives
+# receiving unit. At the slow corner the sending block gets 400 ps for clock-to-output, port buffer and
+# clock skew, and the top-level route between two blocks gets 300 ps. An input therefore arrives
 # 700 ps into the cycle, and an output must leave the block 400 ps after the edge, which leaves 1,383 ps
 # to the receiving logic.
-set_input_delay -max 700 -clock clk $inputs
-set_output_delay -max [expr {$period - 400}] -clock clk [all_outputs]
+set_input_delay -max 700 -clock clk -reference_pin $reference $inputs
+set_output_delay -max [expr {$period - 400}] -clock clk -reference_pin $reference [all_outputs]
 
 # At the fast corner the earliest input is the sending flop's clock-to-output, about 40 ps, with no
-# route. The sending block's clock tree is left out, so hold at the inputs is checked with margin to
-# spare. An output must hold 20 ps past the edge, the hold time of the receiving flop at the fast corner.
-set_input_delay -min 40 -clock clk $inputs
-set_output_delay -min -20 -clock clk [all_outputs]
+# route. An output must hold 20 ps past the edge, the hold time of the receiving flop at the fast corner.
+set_input_delay -min 40 -clock clk -reference_pin $reference $inputs
+set_output_delay -min -20 -clock clk -reference_pin $reference [all_outputs]
 
 # Budget the chip ports and the reset
 # The pixel stream ports and the reset come from chip pins, where the top leaves a fifth of the
@@ -25,10 +31,10 @@ set_output_delay -min -20 -clock clk [all_outputs]
 # so these inputs arrive at 717 ps and these outputs must leave by 1,366 ps.
 set chip_inputs [get_ports {i_pix_* i_rst_n}]
 set chip_outputs [get_ports {o_pix_tready}]
-set_input_delay -max 717 -clock clk $chip_inputs
-set_output_delay -max 717 -clock clk $chip_outputs
-set_input_delay -min 40 -clock clk $chip_inputs
-set_output_delay -min -20 -clock clk $chip_outputs
+set_input_delay -max 717 -clock clk -reference_pin $reference $chip_inputs
+set_output_delay -max 717 -clock clk -reference_pin $reference $chip_outputs
+set_input_delay -min 40 -clock clk -reference_pin $reference $chip_inputs
+set_output_delay -min -20 -clock clk -reference_pin $reference $chip_outputs
 
 # Drive and load the ports like the platform's ABC_DRIVER_CELL and ABC_LOAD_IN_FF
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs

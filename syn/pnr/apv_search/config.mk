@@ -8,3 +8,6 @@ include $(APV_BLOCK_DIR)/../asap7.mk
 export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
+
+# Harden the lane on its own, since the unit maps to about 137,000 cells, most of them in its two lanes
+export BLOCKS = apv_search_lane

@@ -8,3 +8,11 @@ include $(APV_BLOCK_DIR)/../asap7.mk
 export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
+
+# Keep the macros 25 um inside the die edge. The macro placer put three table macros against the left
+# edge, behind output pins, and detailed placement found no site within reach for 26 of their port
+# buffers (DPL-0036).
+export RTLMP_FENCE_LX = 25
+export RTLMP_FENCE_LY = 25
+export RTLMP_FENCE_UX = 256
+export RTLMP_FENCE_UY = 256
