@@ -26,8 +26,7 @@ SIM_BIN := $(SIM_DIR)/V$(TB_TOP)
 ELAB_DIR := $(BUILD)/elab
 
 # The same testbench with the RAM wrappers on the SRAM macro models
-SRAM_MODEL_PKG := dv/sram/apv_sram_model_pkg.sv
-SRAM_MODELS := $(SRAM_MODEL_PKG) $(filter-out $(SRAM_MODEL_PKG),$(sort $(wildcard dv/sram/*.sv)))
+include dv/sram/sram.mk
 MACRO_BUILD := $(BUILD)/macros
 MACRO_SIM_DIR := $(MACRO_BUILD)/sim
 MACRO_SIM_BIN := $(MACRO_SIM_DIR)/V$(TB_TOP)

@@ -51,6 +51,7 @@ BUILD ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= 1
+include dv/sram/sram.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 """
 
