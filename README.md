@@ -50,7 +50,7 @@ The test command is:
 make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases` twice, once on the behavioural RAM models and once on the SRAM macro models. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points and `make formal` the SymbiYosys proofs on `apv_assign`. Outside CI, `make synth` runs synthesis and timing, `make pnr BLOCK=<unit>` a layout, `make gls` a gate-level simulation, and the `measure-*` targets the target measurements.
+`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases` twice, once on the behavioural RAM models and once on the SRAM macro models. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points and `make formal` the SymbiYosys proofs on `apv_assign`. Outside CI, `make synth` runs synthesis and timing, `make pnr BLOCK=<unit>` a layout, `make gls` a gate-level simulation, `make gls-routed BLOCK=<unit>` the unit's testbench on its laid-out netlist, `make soak` random scenes against the model, and the `measure-*` targets the target measurements.
 
 ## Measured results
 
@@ -62,11 +62,11 @@ make lint test elab mutants coverage formal
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
 | Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 266,564 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 137,000 with 8,192 live tracks | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,796,204 array bits) | `synth` |
+| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,798,248 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +111.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
-| Layout | routed, no DRC, no negative slack | `apv_regs` only: routed, 0 DRC, +84.4 ps setup and +8.6 ps hold at the slow corner | `pnr BLOCK=apv_regs` |
+| Timing at 480 MHz, slow corner | no negative slack | +34.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Layout | routed, no DRC, no negative slack | missed: `apv_regs` and `apv_ingest` routed with 0 DRC and no negative slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps), `apv_fit` routed with 0 DRC but -0.7 ps of hold at the fast corner; the other units and the top not laid out | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 306,807 standard cells and 52,380 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 302,316 standard cells and 51,701 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlist of `apv_regs` passes its unit testbench (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
