@@ -67,6 +67,6 @@ make lint test elab mutants coverage formal
 | Timing at 480 MHz, slow corner | no negative slack | +34.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs` and `apv_ingest` routed with 0 DRC and no negative slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps), `apv_fit` routed with 0 DRC but -0.7 ps of hold at the fast corner; the other units and the top not laid out | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 302,316 standard cells and 51,701 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlist of `apv_regs` passes its unit testbench (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 302,316 standard cells and 51,701 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs` and `apv_fit` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
