@@ -61,7 +61,7 @@ make lint test elab mutants coverage formal
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 266,564 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 137,000 with 8,192 live tracks | `measure-linktime` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 266,563 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 137,000 with 8,192 live tracks | `measure-linktime` |
 | SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,798,248 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
 | Timing at 480 MHz, slow corner | no negative slack | +34.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
