@@ -80,24 +80,25 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage JOBS=2`` on a shared machine that was running other builds at the same time. The coverage build took 64 s, and the 59 cases with the report took 307 s, of which 187 s are the ``crowded_frame_gaps`` case alone, so the whole target took 6 minutes 11 seconds. The longest case bounds the target from below whatever the number of jobs. An earlier run with 3 jobs under heavier load took 8 minutes 23 seconds.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 66 cases. The cases and the report took 191 s.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
 =========  ====================  =====================
 assign     213 of 213, 100.0%    60 of 60, 100.0%
-common     64 of 64, 100.0%      222 of 224, 99.1%
-detect     433 of 433, 100.0%    116 of 116, 100.0%
-fit        379 of 385, 98.4%     98 of 100, 98.0%
-ingest     206 of 206, 100.0%    70 of 70, 100.0%
+common     64 of 64, 100.0%      234 of 236, 99.2%
+detect     436 of 436, 100.0%    118 of 118, 100.0%
+fit        384 of 390, 98.5%     101 of 102, 99.0%
+ingest     211 of 211, 100.0%    72 of 72, 100.0%
 pstore     294 of 294, 100.0%    70 of 70, 100.0%
 regs       190 of 226, 84.1%     46 of 50, 92.0%
-search     675 of 682, 99.0%     205 of 208, 98.6%
-tracks     940 of 953, 98.6%     272 of 282, 96.5%
-total      3394 of 3456, 98.2%   1159 of 1180, 98.2%
+search     676 of 682, 99.1%     205 of 208, 98.6%
+top        9 of 9, 100.0%        0 of 0
+tracks     943 of 948, 99.5%     268 of 278, 96.4%
+total      3420 of 3473, 98.5%   1174 of 1194, 98.3%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 95.3%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 3, for ``c_walk_cut``, which only the case ``host_stall_cut_walk`` reaches, and 8, for ``c_first_frame_after_stop`` and ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 95.8%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 18, for ``c_first_frame_after_stop`` and ``c_stop_batch``, and 22, for ``c_counts_lost``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
