@@ -16,6 +16,8 @@ Missed targets and checks not run
      - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +34.8 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Missed after two attempts over two sessions. Only ``apv_regs`` (laid out from 8b436de) and ``apv_ingest`` (from 16effe1) are laid out to the end: routed, no DRC violation, no negative setup or hold slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps). ``apv_pstore`` and ``apv_tracks`` miss setup on outputs that depend on inputs within the cycle, which no block budget can meet: ``o_req_ready`` of ``apv_pstore`` by -1,840 ps and ``o_ps_req`` of ``apv_tracks`` by -1,220 ps, after clock tree synthesis. They must be registered in the RTL or budgeted across units. ``apv_assign`` missed by -411 ps after global route on its readies and ``o_clear_done``, which are registered since, and that revision has not been laid out. ``apv_fit`` (from 16effe1) is routed with no DRC violation and no negative setup slack but misses hold at the fast corner by -0.7 ps (-1.2 ps in total). ``apv_tracks`` (59,175 cells in the flow) stopped first at detailed placement, and its second attempt, with the macros fenced inside the die, was stopped in the timing repair of global routing. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs are listed in ``syn/pnr/README.rst``.
+   * - CI run time
+     - ``.ci/run`` took 38.3 minutes on a clean clone of this release, on a machine that was still running two other jobs for the first 20 minutes of it, against a budget of 40 minutes. The previous release took 31.5 minutes on an idle machine. The growth comes from seven new cases, each run on both builds, the new modes of the tracks unit testbench and the register traffic that the testbench now makes after every reset.
    * - Register rules not checked
      - The testbench does not reach counter saturation at 0xFFFFFFFF or the ``LINK`` figures holding there in simulation. The rules for an event in the same cycle as a clear, an event in the same cycle as the clearing write of its status bit and a counter read in the same cycle as its event are not checked, because the event cycle is not visible at the ports. ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
 
