@@ -104,11 +104,11 @@ class apv_tb_host_monitor;
     return (word >= 8'h40 && word <= 8'h6C && word != 8'h48) || word inside {8'h84, 8'h88};
   endfunction
 
-  static function bit [6:0] correct_radius(bit [6:0] code, bit birth);
+  static function bit [6:0] correct_radius(bit [6:0] code, bit bin_radius);
     bit signed [3:0] exponent;
     exponent = code[6:3];
-    if (!birth && exponent > 2) return 7'h17;
-    if (birth && (exponent > 4 || (exponent == 4 && code[2:0] > 3'd4))) return 7'h24;
+    if (!bin_radius && exponent > 2) return 7'h17;
+    if (bin_radius && (exponent > 4 || (exponent == 4 && code[2:0] > 3'd4))) return 7'h24;
     return code;
   endfunction
 
