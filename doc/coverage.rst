@@ -115,8 +115,6 @@ fit, cap drop count saturation     Unreachable. The count restarts every frame, 
                                    are never neighbours, far below the 20-bit limit.
 fit, zero width or height when     Unreachable. The register block clamps the width to
 the position limits are formed     at least 64 and the height to at least 16.
-ingest, zero-row black level and   Unreachable. A start-of-frame beat that also ends its
-frame bit taken from a new frame   frame needs a frame of one beat.
 tracks, r1 and r2 squared          Unreachable. The register block limits their exponent
 saturation                         to 2, so the square is at most 57,600.
 tracks, rb squared saturation      Unreachable. The register block corrects rb above 24

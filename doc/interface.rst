@@ -24,7 +24,7 @@ Port               Dir    Width   Description
 ``i_clk``          in     1       Clock, 480 MHz target
 ``i_rst_n``        in     1       Synchronous reset, active low
 ``i_pix_tvalid``   in     1       Sensor beat valid
-``o_pix_tready``   out    1       High except in reset
+``o_pix_tready``   out    1       High except in reset and the cycle after it
 ``i_pix_tdata``    in     40      Four pixels, pixel x+i in bits 10i+9 to 10i
 ``i_pix_tuser``    in     1       Start of frame, on the first beat of a frame
 ``i_pix_tlast``    in     1       End of line, on the last beat of every line
@@ -42,7 +42,7 @@ The AXI4-Lite port has the usual channels (``awvalid``, ``awready``, ``awaddr``,
 Sensor stream
 -------------
 
-A frame is ``height`` lines of ``width/4`` beats each. The first beat of a frame carries ``tuser``, and the last beat of every line carries ``tlast``. The sensor may insert idle cycles anywhere, and no blanking is needed between lines or frames. ``o_pix_tready`` is high in every cycle outside reset, so the block never back-pressures the sensor. Whatever the block cannot hold is dropped and counted.
+A frame is ``height`` lines of ``width/4`` beats each. The first beat of a frame carries ``tuser``, and the last beat of every line carries ``tlast``. The sensor may insert idle cycles anywhere, and no blanking is needed between lines or frames. ``o_pix_tready`` is high in every cycle from the second cycle after reset, so the block never back-pressures the sensor. Whatever the block cannot hold is dropped and counted.
 
 The block takes the register values for a frame at its start-of-frame beat. If ``CTRL.run`` is 0 at that beat, the whole frame is ignored: its beats are discarded unchecked up to the next start of frame, and no input error is counted for them. An ignored start of frame still commits the shadow registers. Frames that are processed are numbered from 0 after reset, in 24 bits that wrap.
 
@@ -183,7 +183,7 @@ Offset   Name              Access  Contents
 0x88     ``STAT_ACCT_LOST``  RO    Batches whose frame counts were lost
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``, and a linking that finishes in the cycle of a clear is lost from them like a counter event. ``STAT_CLEAR`` leaves ``IRQ_STATUS`` as it is, so an event in the cycle of a clear still sets its status bit.
 
 Float factors
 ~~~~~~~~~~~~~
@@ -219,7 +219,11 @@ Interrupt
 Reset
 -----
 
-Reset clears every control register, counter, slot descriptor, queue pointer and the track table's high-water mark, and sets the registers to their reset values. No RAM content is used after reset before it is written. During reset ``o_pix_tready``, ``o_rec_tvalid``, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid`` and ``o_axil_rvalid`` are low, so no port accepts or offers a transfer. Beats offered during reset are lost. In the first cycle after reset every port works, and the first start of frame after reset begins frame 0.
+Reset clears every control register, counter, slot descriptor, queue pointer and the track table's high-water mark, and sets the registers to their reset values. No RAM content is used after reset before it is written.
+
+Reset acts at the clock edge. ``o_pix_tready``, ``o_rec_tvalid``, ``o_axil_awready``, ``o_axil_wready``, ``o_axil_arready``, ``o_axil_bvalid`` and ``o_axil_rvalid`` come from flops and are low from the first edge at which ``i_rst_n`` is low, so no port accepts or offers a transfer while the block is in reset. In the first cycle of reset they still show the state from before it, and a beat or request taken at that first edge is lost and gets no response. Beats offered during reset are lost.
+
+The readies stay low in the first cycle after reset and are high from the second. A beat or an AXI4-Lite request offered in the first cycle after reset is therefore taken one cycle later, and the first start of frame taken after reset begins frame 0.
 
 Timing-dependent outcomes
 -------------------------

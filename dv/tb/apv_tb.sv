@@ -72,8 +72,9 @@ module apv_tb;
   apv_tb_sink sink;
   apv_tb_watchdog watchdog;
 
-  // Check the outputs that reset must hold low, from the second reset edge on
-  logic [1:0] reset_edges;
+  // Check the outputs that reset must hold low, from the second reset edge to the end of the first
+  // cycle after reset
+  logic [1:0] reset_edges = 2'd0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -81,11 +82,11 @@ module apv_tb;
     end else if (reset_edges != 2'd2) begin
       reset_edges <= reset_edges + 2'd1;
     end
-    if (!rst_n && reset_edges == 2'd2) begin
+    if (reset_edges == 2'd2) begin
       if (pix_if.tready || rec_if.tvalid || axil_if.awready || axil_if.wready || axil_if.arready ||
           axil_if.bvalid || axil_if.rvalid) begin
         fail($sformatf(
-             "port active in reset: pix_tready %0d rec_tvalid %0d awready %0d wready %0d arready %0d bvalid %0d rvalid %0d",
+             "port active in reset or in the first cycle after it: pix_tready %0d rec_tvalid %0d awready %0d wready %0d arready %0d bvalid %0d rvalid %0d",
              pix_if.tready,
              rec_if.tvalid,
              axil_if.awready,

@@ -91,10 +91,11 @@ class apv_tb_reset;
     bit [31:0] id_value;
     bit [ 1:0] id_resp;
 
+    // The readies rise in the second cycle after reset, so the read waits exactly one cycle
     axil.read(8'h00, id_value, id_resp);
-    if (axil.address_wait != 1) begin
+    if (axil.address_wait != 2) begin
       fail($sformatf(
-           "ID read offered in the first cycle after reset waited %0d cycles for arready",
+           "ID read offered in the first cycle after reset taken at edge %0d, expected edge 2",
            axil.address_wait
            ));
     end
@@ -107,9 +108,17 @@ class apv_tb_reset;
     black = 32'(axil.draw(10'h3FF));
     axil.offer_write(8'h0C, black, 4'hF, 1'b0);
     @(posedge vif.clk);
+    if (axil.vif.awready || axil.vif.wready) begin
+      fail($sformatf(
+           "write channel ready in the first cycle after reset (awready %0d wready %0d)",
+           axil.vif.awready,
+           axil.vif.wready
+           ));
+    end
+    @(posedge vif.clk);
     if (!axil.vif.awready || !axil.vif.wready) begin
       fail($sformatf(
-           "write offered in the first cycle after reset waited (awready %0d wready %0d)",
+           "write offered in the first cycle after reset not taken in the second (awready %0d wready %0d)",
            axil.vif.awready,
            axil.vif.wready
            ));

@@ -103,6 +103,17 @@ class apv_tb_sensor;
       vif.tuser  <= tuser;
       vif.tlast  <= tlast;
       axil.offer_write(reg_addr[index], reg_data[index], 4'(reg_extra[index]), 1'b0);
+
+      // Nothing is taken in the first cycle after reset, and both are taken in the second
+      @(posedge vif.clk);
+      if (vif.tready || axil.vif.awready || axil.vif.wready) begin
+        fail($sformatf(
+             "port ready in the first cycle after reset (tready %0d awready %0d wready %0d)",
+             vif.tready,
+             axil.vif.awready,
+             axil.vif.wready
+             ));
+      end
     end else begin
       axil.wait_write_ready(64);
       vif.tvalid = 1'b1;

@@ -142,13 +142,11 @@ package apv_pkg;
     logic [4:0][PIX_W-1:0] cross_pix;
     logic                  sat;
     logic                  border;
-    logic                  frame_bit;
   } peak_t;
 
   localparam int unsigned ENTRY_PAYLOAD_W = $bits(peak_t);
 
   typedef struct packed {
-    logic              frame_bit;
     logic              truncated;
     logic [DROP_W-1:0] fifo_drops;
   } eof_info_t;

@@ -59,7 +59,6 @@ package apv_detect_pkg;
   // Beat and lane data carried through the threshold pipeline
   typedef struct packed {
     logic [ROW_SLOT_W-1:0] slot;
-    logic                  frame_bit;
     logic                  sof;
     logic                  eof;
     logic [Y_W-1:0]        y;

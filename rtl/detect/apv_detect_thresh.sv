@@ -132,11 +132,10 @@ module apv_detect_thresh
     logic [BOUND_W-1:0] reach;
     logic [2:0][2:0][PIX_W-1:0] near;
     logic [PIX_W-1:0] centre;
-    select_tag_nxt.slot      = test.slot;
-    select_tag_nxt.frame_bit = test.cells.frame_bit;
-    select_tag_nxt.sof       = test.cells.row_first && (test.cells.y == '0);
-    select_tag_nxt.eof       = test.cells.row_last && test.cells.frame_last_row;
-    select_tag_nxt.y         = test.cells.y;
+    select_tag_nxt.slot = test.slot;
+    select_tag_nxt.sof  = test.cells.row_first && (test.cells.y == '0);
+    select_tag_nxt.eof  = test.cells.row_last && test.cells.frame_last_row;
+    select_tag_nxt.y    = test.cells.y;
     for (int lane = 0; lane < LANES; lane++) begin
       lead_offset = OFFSET_W'(lane) + OFFSET_W'(test_ctx.detect.guard) +
           OFFSET_W'(ref_cells(test_ctx.detect.ref16));
@@ -192,7 +191,6 @@ module apv_detect_thresh
       select_lane_nxt[lane].data.border = (x == '0)
           || (DIM_W'(x) == test_ctx.ctx.width - 1'b1) || (test.cells.y == '0)
           || (DIM_W'(test.cells.y) == test_ctx.ctx.height - 1'b1);
-      select_lane_nxt[lane].data.frame_bit = test.cells.frame_bit;
     end
   end
 
@@ -345,7 +343,6 @@ module apv_detect_thresh
       out_sof_r                 <= spread_tag_r.sof;
       out_sof_ctx_r             <= spread_ctx.ctx;
       out_eof_r                 <= spread_tag_r.eof;
-      out_eof_info_r.frame_bit  <= spread_tag_r.frame_bit;
       out_eof_info_r.truncated  <= DIM_W'(spread_tag_r.y) != spread_ctx.ctx.height - 1'b1;
       out_eof_info_r.fifo_drops <= '0;
       for (int lane = 0; lane < LANES; lane++) begin

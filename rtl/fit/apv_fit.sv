@@ -34,9 +34,7 @@ module apv_fit
   logic         [              1:0]            fifo_peaks;
   logic         [              1:0]            fifo_drops;
   peak_t                                       head_peak;
-  /* verilator lint_off UNUSEDSIGNAL */  // the frame bit is not used by the fitter
   eof_info_t                                   head_eof;
-  /* verilator lint_on UNUSEDSIGNAL */
   fit_eof_t                                    eof_out;
 
   // Front: cap and logarithms
@@ -79,7 +77,7 @@ module apv_fit
   logic signed  [    OPERAND_W-1:0]            job_den_x_nxt;
   logic signed  [    OPERAND_W-1:0]            job_num_y_nxt;
   logic signed  [    OPERAND_W-1:0]            job_den_y_nxt;
-  /* verilator lint_off UNUSEDSIGNAL */  // the job keeps neither the border flag nor the frame bit
+  /* verilator lint_off UNUSEDSIGNAL */  // the job does not keep the border flag
   peak_t                                       job_peak_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
 

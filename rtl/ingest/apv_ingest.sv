@@ -60,6 +60,7 @@ module apv_ingest
   logic                                         stop_r;
 
   // Beat decode
+  logic                                         ready_r;
   logic                                         accept;
   logic                                         sof_beat;
   logic                                         open_beat;
@@ -132,9 +133,18 @@ module apv_ingest
   logic                                         frame_event;
   stat_evt_t                                    stat_r;
 
-  // Accept every beat outside reset, from the first cycle after it
-  assign o_pix_tready = i_rst_n;
-  assign accept = i_pix_tvalid && i_rst_n;
+  // Take beats from the second cycle after reset. The ready comes from a flop so that the reset
+  // input never reaches the port in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign o_pix_tready = ready_r;
+  assign accept = i_pix_tvalid && ready_r;
   assign sof_beat = accept && i_pix_tuser;
   assign open_beat = accept && !i_pix_tuser && (state_r == INGEST_OPEN);
 
@@ -232,11 +242,17 @@ module apv_ingest
 
   // Latch the frame's geometry at its start
   always_ff @(posedge i_clk) begin
-    if (new_frame) begin
-      last_col_r <= new_cols - 1'b1;
-      width_r    <= i_cfg_next.geom.width;
-      height_r   <= i_cfg_next.geom.height;
-      black_r    <= i_cfg_next.geom.black;
+    if (!i_rst_n) begin
+      last_col_r  <= '0;
+      width_r     <= '0;
+      height_r    <= '0;
+      black_r     <= '0;
+      frame_bit_r <= 1'b0;
+    end else if (new_frame) begin
+      last_col_r  <= new_cols - 1'b1;
+      width_r     <= i_cfg_next.geom.width;
+      height_r    <= i_cfg_next.geom.height;
+      black_r     <= i_cfg_next.geom.black;
       frame_bit_r <= next_number_r[0];
     end
   end
@@ -315,13 +331,21 @@ module apv_ingest
     end
   end
 
+  // A frame never ends on its start-of-frame beat, because a line has at least 16 beats, so the
+  // zero row takes its black level and frame bit from the open frame.
   always_ff @(posedge i_clk) begin
-    if (frame_done) begin
+    if (!i_rst_n) begin
+      zero_col_r       <= '0;
+      zero_last_r      <= '0;
+      zero_y_r         <= '0;
+      zero_black_r     <= '0;
+      zero_frame_bit_r <= 1'b0;
+    end else if (frame_done) begin
       zero_col_r       <= '0;
       zero_last_r      <= beat_last_col;
       zero_y_r         <= Y_W'(beat_line);
-      zero_black_r     <= new_frame ? i_cfg_next.geom.black : black_r;
-      zero_frame_bit_r <= new_frame ? next_number_r[0] : frame_bit_r;
+      zero_black_r     <= black_r;
+      zero_frame_bit_r <= frame_bit_r;
     end else if (fill_now) begin
       zero_col_r       <= col_r + 1'b1;
       zero_last_r      <= last_col_r;
@@ -541,8 +565,21 @@ module apv_ingest
   else $error("apv_ingest zero row beyond its line");
 
   a_ready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pix_tready)
-  else $error("apv_ingest ready during reset");
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pix_tready)
+  else $error("apv_ingest ready in reset or in the first cycle after it");
+
+  a_ready_run :
+  assert property (@(posedge i_clk) i_rst_n |=> o_pix_tready)
+  else $error("apv_ingest not ready outside reset");
+
+  a_frame_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_done |-> open_good)
+  else $error("apv_ingest frame ended on its start-of-frame beat");
+
+  a_open_geometry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == INGEST_OPEN) |-> (last_col_r == BEAT_W'((width_r >> 2) - 1'b1)))
+  else $error("apv_ingest latched width and last beat disagree");
 `endif
 
 endmodule

@@ -129,12 +129,17 @@ module apv_regs
   logic       [     DATA_W-1:0]             link_max_r;
 
   // Write channel
+  logic                                     aw_ready_r;
+  logic                                     w_ready_r;
   logic                                     aw_held_r;
+  logic                                     aw_held_nxt;
   logic       [AXIL_ADDR_W-1:0]             aw_addr_r;
   logic                                     w_held_r;
+  logic                                     w_held_nxt;
   logic       [     DATA_W-1:0]             w_data_r;
   logic       [            3:0]             w_strb_r;
   logic                                     b_valid_r;
+  logic                                     b_valid_nxt;
   logic       [            1:0]             b_resp_r;
   logic                                     aw_fire;
   logic                                     w_fire;
@@ -150,7 +155,9 @@ module apv_regs
   logic                                     write_mapped;
 
   // Read channel
+  logic                                     ar_ready_r;
   logic                                     r_valid_r;
+  logic                                     r_valid_nxt;
   logic       [     DATA_W-1:0]             r_data_r;
   logic       [            1:0]             r_resp_r;
   logic                                     ar_fire;
@@ -285,8 +292,8 @@ module apv_regs
   endfunction
 
   // Accept AW and W in either order, one write at a time
-  assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
-  assign o_axil_wready  = i_rst_n && !w_held_r && !b_valid_r;
+  assign o_axil_awready = aw_ready_r;
+  assign o_axil_wready  = w_ready_r;
   assign aw_fire        = i_axil_awvalid && o_axil_awready;
   assign w_fire         = i_axil_wvalid && o_axil_wready;
   assign write_en       = (aw_held_r || aw_fire) && (w_held_r || w_fire);
@@ -345,29 +352,46 @@ module apv_regs
     end
   end
 
-  // Update write channel state
+  // Advance write channel state
+  always_comb begin
+    aw_held_nxt = aw_held_r;
+    w_held_nxt  = w_held_r;
+    b_valid_nxt = b_valid_r;
+    if (write_en) begin
+      aw_held_nxt = 1'b0;
+      w_held_nxt  = 1'b0;
+      b_valid_nxt = 1'b1;
+    end else begin
+      if (aw_fire) begin
+        aw_held_nxt = 1'b1;
+      end
+      if (w_fire) begin
+        w_held_nxt = 1'b1;
+      end
+      if (b_valid_r && i_axil_bready) begin
+        b_valid_nxt = 1'b0;
+      end
+    end
+  end
+
+  // Register the readies with the state they follow, so that they stay low in the first cycle
+  // after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      b_valid_r <= 1'b0;
-      b_resp_r  <= RESP_OKAY;
+      aw_held_r  <= 1'b0;
+      w_held_r   <= 1'b0;
+      b_valid_r  <= 1'b0;
+      b_resp_r   <= RESP_OKAY;
+      aw_ready_r <= 1'b0;
+      w_ready_r  <= 1'b0;
     end else begin
+      aw_held_r  <= aw_held_nxt;
+      w_held_r   <= w_held_nxt;
+      b_valid_r  <= b_valid_nxt;
+      aw_ready_r <= !aw_held_nxt && !b_valid_nxt;
+      w_ready_r  <= !w_held_nxt && !b_valid_nxt;
       if (write_en) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        b_valid_r <= 1'b1;
-        b_resp_r  <= write_mapped ? RESP_OKAY : RESP_SLVERR;
-      end else begin
-        if (aw_fire) begin
-          aw_held_r <= 1'b1;
-        end
-        if (w_fire) begin
-          w_held_r <= 1'b1;
-        end
-        if (b_valid_r && i_axil_bready) begin
-          b_valid_r <= 1'b0;
-        end
+        b_resp_r <= write_mapped ? RESP_OKAY : RESP_SLVERR;
       end
     end
   end
@@ -479,21 +503,32 @@ module apv_regs
   end
 
   // Return one read at a time
-  assign o_axil_arready = i_rst_n && !r_valid_r;
+  assign o_axil_arready = ar_ready_r;
   assign ar_fire = i_axil_arvalid && o_axil_arready;
   assign read_addr = {i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
   assign read_mapped = is_mapped(read_addr);
   assign read_word = read_value(read_addr);
 
+  always_comb begin
+    r_valid_nxt = r_valid_r;
+    if (ar_fire) begin
+      r_valid_nxt = 1'b1;
+    end else if (i_axil_rready) begin
+      r_valid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-      r_resp_r  <= RESP_OKAY;
-    end else if (ar_fire) begin
-      r_valid_r <= 1'b1;
-      r_resp_r  <= read_mapped ? RESP_OKAY : RESP_SLVERR;
-    end else if (i_axil_rready) begin
-      r_valid_r <= 1'b0;
+      r_valid_r  <= 1'b0;
+      r_resp_r   <= RESP_OKAY;
+      ar_ready_r <= 1'b0;
+    end else begin
+      r_valid_r  <= r_valid_nxt;
+      ar_ready_r <= !r_valid_nxt;
+      if (ar_fire) begin
+        r_resp_r <= read_mapped ? RESP_OKAY : RESP_SLVERR;
+      end
     end
   end
 
@@ -503,10 +538,10 @@ module apv_regs
     end
   end
 
-  // Hold responses low in reset
-  assign o_axil_bvalid = i_rst_n && b_valid_r;
+  // Drive the responses
+  assign o_axil_bvalid = b_valid_r;
   assign o_axil_bresp  = b_resp_r;
-  assign o_axil_rvalid = i_rst_n && r_valid_r;
+  assign o_axil_rvalid = r_valid_r;
   assign o_axil_rdata  = r_data_r;
   assign o_axil_rresp  = r_resp_r;
 
@@ -556,9 +591,16 @@ module apv_regs
   else $error("apv_regs shadow changed without a write");
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axil_awready && !o_axil_wready
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_axil_awready && !o_axil_wready
                    && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
-  else $error("apv_regs port active during reset");
+  else $error("apv_regs port active in reset or a ready high in the first cycle after it");
+
+  a_ready_state :
+  assert property (@(posedge i_clk) i_rst_n |=>
+                   (o_axil_awready == (!aw_held_r && !b_valid_r))
+                   && (o_axil_wready == (!w_held_r && !b_valid_r))
+                   && (o_axil_arready == !r_valid_r))
+  else $error("apv_regs ready disagrees with the channel state");
 
   a_b_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(b_valid_r) |-> $past(write_en))

@@ -327,12 +327,12 @@ module apv_top
   else $error("apv_top a unit drives a counter event of another unit");
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pix_tready && !o_rec_tvalid &&
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pix_tready && !o_rec_tvalid &&
       !o_axil_awready && !o_axil_wready && !o_axil_arready && !o_axil_bvalid && !o_axil_rvalid)
   else $error("apv_top a port accepts or offers a transfer in reset");
 
   a_pixels_always_taken :
-  assert property (@(posedge i_clk) i_rst_n |-> o_pix_tready)
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_pix_tready)
   else $error("apv_top sensor stream held back outside reset");
 `endif
 

@@ -316,12 +316,12 @@ def detect_frame(frame, number):
             cross = [centre, pix(x - 1, y), pix(x + 1, y), pix(x, y - 1), pix(x, y + 1)]
             border = x == 0 or x == width - 1 or y == 0 or y == cfg.height - 1
             peaks.append(dict(x=x, y=y, cross=cross, sat=int(raw[y][x] == PIX_MAX),
-                              border=int(border), frame_bit=number & 1))
+                              border=int(border)))
 
     entries = [(KIND_SOF, pack_frame_ctx(number, cfg))]
     entries += [(KIND_PEAK, pack_peak(peak)) for peak in peaks]
     truncated = int(kept - 1 != cfg.height - 1)
-    entries.append((KIND_EOF, ((number & 1) << 21) | (truncated << 20)))
+    entries.append((KIND_EOF, truncated << 20))
     return entries, peaks
 
 
@@ -340,12 +340,11 @@ def pack_peak(peak):
         value = (value << 10) | peak["cross"][index]
     value = (value << 1) | peak["sat"]
     value = (value << 1) | peak["border"]
-    value = (value << 1) | peak["frame_bit"]
     return value
 
 
 def pack_entry(kind, payload):
-    return (kind << 74) | payload
+    return (kind << 73) | payload
 
 
 def expected_entries(events):

@@ -137,7 +137,8 @@ module tb_detect;
         void'($sscanf(line, "F %d", count));
         room_pending = count[0];
       end else if (line.substr(0, 0) == "R") begin
-        // The next line releases reset, so a beat that follows lands in the first cycle after it
+        // The next line releases reset, so a beat that follows is offered in the first cycle after
+        // it and taken in the second
         void'($sscanf(line, "R %d", count));
         @(negedge clk);
         rst_n      = 1'b0;
@@ -153,6 +154,7 @@ module tb_detect;
         pix_tuser  = user[0];
         pix_tlast  = last[0];
         pix_tdata  = data;
+        while (!pix_tready) @(negedge clk);
       end else if (line.substr(0, 0) == "I") begin
         void'($sscanf(line, "I %d", count));
         repeat (count) begin

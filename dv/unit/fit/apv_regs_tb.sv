@@ -330,11 +330,17 @@ module apv_regs_tb
     check(cfg_next == model_cfg(), "o_cfg_next differs from the register contents");
   endtask
 
-  // Check that no port offers or accepts anything in reset
+  // Check the ports once reset has taken effect at an edge, and in the first cycle after it
+  logic reset_sampled;
+
+  always @(posedge clk) begin
+    reset_sampled <= !rst_n;
+  end
+
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (reset_sampled) begin
       check(!awready && !wready && !arready && !bvalid && !rvalid,
-            "a ready or valid is high in reset");
+            "a ready or valid is high in reset or in the first cycle after it");
     end
   end
 
@@ -424,9 +430,6 @@ module apv_regs_tb
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     model_reset();
-
-    // Let the ready outputs settle after the release before sampling them
-    #0.25;
   endtask
 
   initial begin
@@ -441,11 +444,15 @@ module apv_regs_tb
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    #0.25;
 
     $display("apv_regs_tb: access in the first cycle after reset");
-    check(awready && wready && arready, "not ready in the first cycle after reset");
-    read_check(8'h00);
+    fork
+      read_check(8'h00);
+      begin
+        @(negedge clk);
+        check(awready && wready && arready, "not ready in the second cycle after reset");
+      end
+    join
 
     $display("apv_regs_tb: reset values and unmapped reads");
     read_all();
@@ -652,10 +659,11 @@ module apv_regs_tb
       send_aw(8'h0C, 0);
     join
     apply_reset(2);
-    check(awready && wready && arready, "not ready in the first cycle after reset");
     wvalid = 1'b1;
     wdata  = 32'h3FF;
     wstrb  = 4'hF;
+    @(negedge clk);
+    check(awready && wready && arready, "not ready in the second cycle after reset");
     @(negedge clk);
     wvalid = 1'b0;
     @(negedge clk);
@@ -680,6 +688,34 @@ module apv_regs_tb
     join
     apply_reset(1);
     check(!rvalid, "read response survived a reset");
+    read_all();
+
+    $display("apv_regs_tb: write and read taken at the first reset edge");
+    @(negedge clk);
+    check(awready && wready && arready, "not ready before the reset");
+    awvalid = 1'b1;
+    awaddr  = 8'h0C;
+    wvalid  = 1'b1;
+    wdata   = 32'h155;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = 8'h0C;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    repeat (3) begin
+      check(!bvalid && !rvalid, "a request taken at the first reset edge was answered");
+      @(negedge clk);
+    end
+    bready = 1'b0;
+    rready = 1'b0;
     read_all();
 
     $display("apv_regs_tb: %0d checks", checks);

@@ -57,16 +57,16 @@ def pack_peak(peak):
     cross = 0
     for k, value in enumerate(peak["cross"]):
         cross |= value << (10 * k)
-    return (peak["x"] << 63) | (peak["y"] << 53) | (cross << 3) | (int(peak["sat"]) << 2) \
-        | (int(peak["border"]) << 1) | peak["frame_bit"]
+    return (peak["x"] << 62) | (peak["y"] << 52) | (cross << 2) | (int(peak["sat"]) << 1) \
+        | int(peak["border"])
 
 
 def pack_ctx(frame, width, height, link):
     return (frame << 48) | (width << 37) | (height << 26) | link
 
 
-def pack_eof_info(frame_bit, truncated, fifo_drops):
-    return (frame_bit << 21) | (truncated << 20) | fifo_drops
+def pack_eof_info(truncated, fifo_drops):
+    return (truncated << 20) | fifo_drops
 
 
 def pack_fit_eof(truncated, fifo_drops, cap_drops):
@@ -78,7 +78,7 @@ def pack_record(x, y, amp, sat, fallback):
 
 
 # Peak generators
-def gaussian_peak(rng, width, height, frame_bit, border_ok=False):
+def gaussian_peak(rng, width, height, border_ok=False):
     centre = rng.randint(2, 1022)
     left = rng.randint(0, centre - 1)
     up = rng.randint(0, centre - 1)
@@ -86,12 +86,11 @@ def gaussian_peak(rng, width, height, frame_bit, border_ok=False):
     down = rng.randint(0, centre)
     x = rng.randint(1, width - 2)
     y = rng.randint(1, height - 2)
-    return dict(x=x, y=y, cross=[centre, left, right, up, down], sat=False, border=False,
-                frame_bit=frame_bit)
+    return dict(x=x, y=y, cross=[centre, left, right, up, down], sat=False, border=False)
 
 
-def border_peak(rng, width, height, frame_bit):
-    peak = gaussian_peak(rng, width, height, frame_bit)
+def border_peak(rng, width, height):
+    peak = gaussian_peak(rng, width, height)
     side = rng.choice(["left", "right", "top", "bottom", "corner"])
     cross = peak["cross"]
     if side in ("left", "corner"):
@@ -110,8 +109,8 @@ def border_peak(rng, width, height, frame_bit):
     return peak
 
 
-def saturated_peak(rng, width, height, frame_bit):
-    peak = gaussian_peak(rng, width, height, frame_bit)
+def saturated_peak(rng, width, height):
+    peak = gaussian_peak(rng, width, height)
     black = rng.randint(0, 100)
     peak["cross"][0] = 1023 - black
     peak["cross"][1:] = [rng.randint(0, 1023 - black) for _ in range(4)]
@@ -119,21 +118,21 @@ def saturated_peak(rng, width, height, frame_bit):
     return peak
 
 
-def arbitrary_peak(rng, width, height, frame_bit):
+def arbitrary_peak(rng, width, height):
     """Values no detector produces, to reach the clamps and the divider limits."""
     return dict(x=rng.randint(0, width - 1), y=rng.randint(0, height - 1),
                 cross=[rng.choice([0, 1, 2, rng.randint(0, 1023)]) for _ in range(5)],
-                sat=rng.random() < 0.3, border=rng.random() < 0.3, frame_bit=frame_bit)
+                sat=rng.random() < 0.3, border=rng.random() < 0.3)
 
 
-def flat_peak(rng, width, height, frame_bit):
+def flat_peak(rng, width, height):
     """Zero denominators: flat logarithms or an all-zero cross."""
     value = rng.choice([0, 1, rng.randint(0, 1023)])
     fallback = rng.random() < 0.5
     if fallback:
         value = 0
     return dict(x=rng.randint(1, width - 2), y=rng.randint(1, height - 2), cross=[value] * 5,
-                sat=fallback, border=False, frame_bit=frame_bit)
+                sat=fallback, border=False)
 
 
 def build(seed, max_particles):
@@ -145,26 +144,24 @@ def build(seed, max_particles):
 
     def frame(peaks, width, height, mode, truncated=0, capped=True):
         nonlocal frame_number
-        frame_bit = frame_number & 1
         ctx = pack_ctx(frame_number, width, height, link)
         entries.append((SOF, ctx, mode))
         expected.append((SOF, ctx, mode))
         taken = 0
         cap_drops = 0
         for peak in peaks:
-            peak["frame_bit"] = frame_bit
             entries.append((PEAK, pack_peak(peak), mode))
             if capped and taken >= max_particles:
                 cap_drops += 1
                 continue
             taken += 1
             expected.append((PEAK, pack_record(*fit_peak(peak, width, height)), mode))
-        entries.append((EOF, pack_eof_info(frame_bit, truncated, rng.getrandbits(20)), mode))
+        entries.append((EOF, pack_eof_info(truncated, rng.getrandbits(20)), mode))
         expected.append((EOF, pack_fit_eof(truncated, 0, cap_drops), mode))
         frame_number += 1
 
     def peaks_of(maker, count, width, height):
-        return [maker(rng, width, height, 0) for _ in range(count)]
+        return [maker(rng, width, height) for _ in range(count)]
 
     # Ordinary Gaussian peaks at full size
     frame(peaks_of(gaussian_peak, 400, 1280, 1024), 1280, 1024, PACED)
@@ -173,7 +170,7 @@ def build(seed, max_particles):
     mixed = []
     for _ in range(300):
         maker = rng.choice([gaussian_peak, border_peak, saturated_peak])
-        mixed.append(maker(rng, 64, 16, 0))
+        mixed.append(maker(rng, 64, 16))
     frame(mixed, 64, 16, PACED, truncated=1)
 
     # Zero denominators and arbitrary values
@@ -187,16 +184,14 @@ def build(seed, max_particles):
             for y in (0, 7, 15):
                 corners.append(dict(x=rng.choice([0, 5, 63]), y=y,
                                     cross=[centre, left, right, right, left], sat=False,
-                                    border=False, frame_bit=0))
-    corners.append(dict(x=63, y=15, cross=[0, 0, 1023, 0, 1023], sat=True, border=True,
-                        frame_bit=0))
-    corners.append(dict(x=0, y=0, cross=[0, 1023, 0, 1023, 0], sat=True, border=True,
-                        frame_bit=0))
+                                    border=False))
+    corners.append(dict(x=63, y=15, cross=[0, 0, 1023, 0, 1023], sat=True, border=True))
+    corners.append(dict(x=0, y=0, cross=[0, 1023, 0, 1023, 0], sat=True, border=True))
     frame(corners, 64, 16, PACED)
 
     # Empty frame, then a stop marker
     frame([], 320, 240, PACED)
-    stop = rng.getrandbits(74)
+    stop = rng.getrandbits(73)
     entries.append((STOP, stop, PACED))
     expected.append((STOP, stop & ((1 << 72) - 1), PACED))
 
@@ -212,8 +207,8 @@ def build(seed, max_particles):
     # Junk traffic cut by a reset, then a clean frame
     for _ in range(120):
         kind = rng.choice([PEAK, PEAK, PEAK, SOF, EOF])
-        entries.append((kind, rng.getrandbits(74) if kind != PEAK else
-                        pack_peak(gaussian_peak(rng, 1280, 1024, 0)), JUNK))
+        entries.append((kind, rng.getrandbits(73) if kind != PEAK else
+                        pack_peak(gaussian_peak(rng, 1280, 1024)), JUNK))
     frame_number = 0
     frame(peaks_of(gaussian_peak, 50, 1280, 1024) + peaks_of(border_peak, 20, 1280, 1024),
           1280, 1024, PACED)
