@@ -15,7 +15,8 @@ module apv_assign
     input  logic [COUNT_W-1:0] i_clear_count,
     output logic               o_clear_done,
 
-    // Claims from the search lanes
+    // Claims from the search lanes, dropped while the linking is aborted
+    input  logic                 i_abort,
     input  logic                 i_claim_valid,
     output logic                 o_claim_ready,
     input  claim_t               i_claim,
@@ -79,6 +80,7 @@ module apv_assign
 
   // Claim buffer, head and tail
   logic                              claim_fire;
+  logic                              claim_keep;
   logic                              claim_ready_r;
   logic                              head_valid_r;
   logic                              head_valid_nxt;
@@ -188,6 +190,10 @@ module apv_assign
   assign o_claim_ready = claim_ready_r;
   assign claim_fire = i_claim_valid && o_claim_ready;
 
+  // Take a claim offered in an abort cycle and discard it. Search sends its claims from a flop,
+  // so one can still be on the port in the first cycle of an abort.
+  assign claim_keep = claim_fire && !i_abort;
+
   assign o_lookup_ready = lookup_ready_r;
   assign lookup_fire = i_lookup_valid && o_lookup_ready;
 
@@ -239,7 +245,7 @@ module apv_assign
       head_nxt       = tail_r;
       tail_valid_nxt = 1'b0;
     end
-    if (claim_fire) begin
+    if (claim_keep) begin
       if (!head_valid_nxt) begin
         head_valid_nxt = 1'b1;
         head_nxt       = i_claim;
@@ -667,11 +673,21 @@ module apv_assign
 
 `ifndef FORMAL
   a_claim_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       i_claim_valid && !o_claim_ready |=> i_claim_valid && $stable(
       i_claim
   ))
   else $error("apv_assign claim changed while stalled");
+
+  logic [1:0] buffer_fill;
+  logic [1:0] buffer_fill_nxt;
+
+  assign buffer_fill     = 2'(head_valid_r) + 2'(tail_valid_r);
+  assign buffer_fill_nxt = 2'(head_valid_nxt) + 2'(tail_valid_nxt);
+
+  a_abort_drops_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> buffer_fill_nxt <= buffer_fill)
+  else $error("apv_assign claim kept in an abort cycle");
 
   a_claim_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

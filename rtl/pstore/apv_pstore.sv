@@ -75,6 +75,13 @@ module apv_pstore
     logic [SIDE_LANE_W-1:0] side_lane;
   } stage_t;
 
+  typedef struct packed {
+    stage_t                 stage;
+    logic [HEAD_ADDR_W-1:0] head_addr;
+    logic [BANK_ADDR_W-1:0] word;
+    logic [SIDE_ADDR_W-1:0] side_addr;
+  } entry_t;
+
   // Fill path
   slot_desc_t [      SLOTS-1:0]                             desc;
   logic       [      SLOTS-1:0][   ACROSS_W-1:0]            bins_across;
@@ -91,23 +98,28 @@ module apv_pstore
   logic       [HEAD_ADDR_W-1:0]                             fill_head_addr;
   logic       [HEAD_WORD_W-1:0]                             fill_head_wdata;
 
-  // Arbitration at the ports, one head array and four record banks per slot
+  // Offered requests
+  logic                                                     open_r;
   logic       [      PORTS-1:0][     SLOT_W-1:0]            port_slot;
-  logic       [      PORTS-1:0][     BANK_W-1:0]            port_bank;
   logic       [      PORTS-1:0]                             port_outside;
+  entry_t     [      PORTS-1:0]                             port_entry;
+  logic       [      PORTS-1:0]                             port_room;
+  logic       [      PORTS-1:0]                             port_accept;
+
+  // Accepted requests, one cycle after acceptance or later while they wait for their RAM
+  logic       [      PORTS-1:0]                             port_valid_r;
+  entry_t     [      PORTS-1:0]                             port_front_r;
+  stage_t     [      PORTS-1:0]                             port_r;
+  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0]            port_head_addr_r;
+  logic       [      PORTS-1:0][BANK_ADDR_W-1:0]            port_word_r;
+  logic       [      PORTS-1:0][SIDE_ADDR_W-1:0]            port_side_addr_r;
+
+  // Arbitration of the waiting requests, one head array and four record banks per slot
   logic       [      SLOTS-1:0][      PORTS-1:0]            head_request;
   logic       [      SLOTS-1:0][      PORTS-1:0]            head_grant;
   logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_request;
   logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_grant;
   logic       [      PORTS-1:0]                             port_granted;
-  logic       [      PORTS-1:0]                             port_accept;
-
-  // Accepted requests, one cycle after acceptance
-  logic       [      PORTS-1:0]                             port_valid_r;
-  stage_t     [      PORTS-1:0]                             port_r;
-  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0]            port_head_addr_r;
-  logic       [      PORTS-1:0][BANK_ADDR_W-1:0]            port_word_r;
-  logic       [      PORTS-1:0][SIDE_ADDR_W-1:0]            port_side_addr_r;
   logic       [      SLOTS-1:0][      PORTS-1:0]            head_select;
   logic       [      SLOTS-1:0][      BANKS-1:0][PORTS-1:0] bank_select;
 
@@ -178,21 +190,83 @@ module apv_pstore
     end
   end
 
-  // Request the head array or one record bank. Blank reads take their grant too, which keeps
-  // geometry checks off the ready path.
+  // Find head reads outside the slot's geometry
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
+      logic [BINX_W-1:0] bx;
+      logic [BINY_W-1:0] by;
       port_slot[port] = i_req[port].slot;
-      port_bank[port] = i_req[port].addr[BANK_W-1:0];
+      bx = i_req[port].addr[BINX_W-1:0];
+      by = i_req[port].addr[BINX_W+:BINY_W];
+      port_outside[port] = (i_req[port].op == PS_HEAD)
+          && (({1'b0, bx} >= bins_across[port_slot[port]])
+              || ({1'b0, by} >= bins_down[port_slot[port]]));
     end
+  end
+
+  // Decode each offered request into its RAM addresses
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_entry[port].stage.blank = port_outside[port] || slot_filling[port_slot[port]];
+      port_entry[port].stage.op = i_req[port].op;
+      port_entry[port].stage.slot = port_slot[port];
+      port_entry[port].stage.bank = i_req[port].addr[BANK_W-1:0];
+      port_entry[port].stage.head_lane = i_req[port].addr[HEAD_LANE_W-1:0];
+      port_entry[port].stage.side_lane = i_req[port].addr[SIDE_LANE_W-1:0];
+      port_entry[port].head_addr =
+          head_address(i_req[port].addr[BINX_W+:BINY_W], i_req[port].addr[BINX_W-1:0]);
+      port_entry[port].word = i_req[port].addr[BANK_W+:BANK_ADDR_W];
+      port_entry[port].side_addr = SIDE_ADDR_W'(i_req[port].addr[REC_ADDR_W-1:0] >> SIDE_LANE_W);
+    end
+  end
+
+  // Open the ports one cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else begin
+      open_r <= 1'b1;
+    end
+  end
+
+  // Take each request into a register with a skid entry behind it. The ready comes from the skid
+  // flag alone, so no arbitration reaches it, and a request that keeps its grant every cycle
+  // still leaves room for the next one.
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    assign o_req_ready[port] = open_r && port_room[port];
+    assign port_accept[port] = i_req_valid[port] && o_req_ready[port];
+
+    apv_skid #(
+        .WIDTH($bits(entry_t))
+    ) u_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(1'b0),
+        .o_room (port_room[port]),
+        .i_take (port_accept[port]),
+        .i_data (port_entry[port]),
+        .o_valid(port_valid_r[port]),
+        .o_data (port_front_r[port]),
+        .i_ready(port_granted[port])
+    );
+
+    assign port_r[port]           = port_front_r[port].stage;
+    assign port_head_addr_r[port] = port_front_r[port].head_addr;
+    assign port_word_r[port]      = port_front_r[port].word;
+    assign port_side_addr_r[port] = port_front_r[port].side_addr;
+  end
+
+  // Request the head array or one record bank. Blank reads take their grant too, which keeps
+  // the geometry checks out of the arbitration.
+  always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int port = 0; port < PORTS; port++) begin
         logic here;
-        here = i_req_valid[port] && (port_slot[port] == SLOT_W'(slot));
-        head_request[slot][port] = here && (i_req[port].op == PS_HEAD);
+        here = port_valid_r[port] && (port_r[port].slot == SLOT_W'(slot));
+        head_request[slot][port] = here && (port_r[port].op == PS_HEAD);
         for (int bank = 0; bank < BANKS; bank++) begin
-          bank_request[slot][bank][port] = here && (i_req[port].op == PS_REC)
-              && (port_bank[port] == BANK_W'(bank));
+          bank_request[slot][bank][port] = here && (port_r[port].op == PS_REC)
+              && (port_r[port].bank == BANK_W'(bank));
         end
       end
     end
@@ -220,7 +294,7 @@ module apv_pstore
     end
   end
 
-  // Accept each granted request
+  // Collect the grants of each port
   always_comb begin
     port_granted = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -229,57 +303,15 @@ module apv_pstore
         port_granted = port_granted | bank_grant[slot][bank];
       end
     end
-    for (int port = 0; port < PORTS; port++) begin
-      o_req_ready[port] = i_rst_n && (!i_req_valid[port] || port_granted[port]);
-      port_accept[port] = i_req_valid[port] && o_req_ready[port];
-    end
   end
 
-  // Find head reads outside the slot's geometry
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      logic [BINX_W-1:0] bx;
-      logic [BINY_W-1:0] by;
-      bx = i_req[port].addr[BINX_W-1:0];
-      by = i_req[port].addr[BINX_W+:BINY_W];
-      port_outside[port] = (i_req[port].op == PS_HEAD)
-          && (({1'b0, bx} >= bins_across[port_slot[port]])
-              || ({1'b0, by} >= bins_down[port_slot[port]]));
-    end
-  end
-
-  // Register the accepted requests
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_valid_r <= '0;
-    end else begin
-      port_valid_r <= port_accept;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < PORTS; port++) begin
-      port_r[port].blank <= port_outside[port] || slot_filling[port_slot[port]];
-      port_r[port].op <= i_req[port].op;
-      port_r[port].slot <= port_slot[port];
-      port_r[port].bank <= port_bank[port];
-      port_r[port].head_lane <= i_req[port].addr[HEAD_LANE_W-1:0];
-      port_r[port].side_lane <= i_req[port].addr[SIDE_LANE_W-1:0];
-      port_head_addr_r[port] <= head_address(
-          i_req[port].addr[BINX_W+:BINY_W], i_req[port].addr[BINX_W-1:0]
-      );
-      port_word_r[port] <= i_req[port].addr[BANK_W+:BANK_ADDR_W];
-      port_side_addr_r[port] <= SIDE_ADDR_W'(i_req[port].addr[REC_ADDR_W-1:0] >> SIDE_LANE_W);
-    end
-  end
-
-  // Route each registered read to its RAM. A slot that started filling meanwhile belongs to the
-  // fill path, and the read is answered blank.
+  // Route each granted read to its RAM. A slot that started filling meanwhile belongs to the fill
+  // path, and the read is answered blank.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int port = 0; port < PORTS; port++) begin
         logic here;
-        here = port_valid_r[port] && !port_r[port].blank && !slot_filling[slot]
+        here = port_granted[port] && !port_r[port].blank && !slot_filling[slot]
             && (port_r[port].slot == SLOT_W'(slot));
         head_select[slot][port] = here && (port_r[port].op == PS_HEAD);
         for (int bank = 0; bank < BANKS; bank++) begin
@@ -422,7 +454,7 @@ module apv_pstore
       stage3_valid_r <= '0;
       rsp_valid_r    <= '0;
     end else begin
-      stage2_valid_r <= port_valid_r;
+      stage2_valid_r <= port_granted;
       stage3_valid_r <= stage2_valid_r;
       rsp_valid_r    <= stage3_valid_r;
     end
@@ -479,7 +511,7 @@ module apv_pstore
   assign o_rsp = rsp_r;
 
 `ifndef SYNTHESIS
-  // Elaboration checks of the packing and the pipeline depth, which is the port register, the
+  // Elaboration checks of the packing and the pipeline depth, which is the request register, the
   // two wrapper stages and the response register
   if (SIDE_W * SIDE_PER_WORD != SIDE_WORD_W || HEAD_W * HEADS_PER_WORD > HEAD_WORD_W
       || REC_ADDR_W < SIDE_LANE_W || MAX_PARTICLES % BANKS != 0
@@ -491,21 +523,59 @@ module apv_pstore
     $error("apv_pstore pipeline depth differs from PS_READ_LATENCY");
   end
 
+  logic [PORTS-1:0][7:0] wait_r;
+  logic [PORTS-1:0][3:0] outstanding_r;
+
+  // Count the cycles a request waits for its RAM and the reads not yet answered
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (!i_rst_n) begin
+        wait_r[port]        <= '0;
+        outstanding_r[port] <= '0;
+      end else begin
+        wait_r[port] <= (port_valid_r[port] && !port_granted[port]) ? wait_r[port] + 1'b1 : '0;
+        outstanding_r[port] <= outstanding_r[port] + 4'(port_accept[port]) - 4'(o_rsp_valid[port]);
+      end
+    end
+  end
+
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
     a_rsp_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_accept[port] |-> ##PS_READ_LATENCY o_rsp_valid[port])
-    else $error("apv_pstore response missing PS_READ_LATENCY cycles after a read");
+        port_granted[port] |-> ##(PS_READ_LATENCY - 1) o_rsp_valid[port])
+    else $error("apv_pstore response missing PS_READ_LATENCY - 1 cycles after a grant");
 
     a_rsp_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[port] |-> $past(
-        port_accept[port], PS_READ_LATENCY
+        port_granted[port], PS_READ_LATENCY - 1
     ))
-    else $error("apv_pstore response without a read PS_READ_LATENCY cycles earlier");
+    else $error("apv_pstore response without a grant PS_READ_LATENCY - 1 cycles earlier");
 
     a_no_ready_in_reset :
-    assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready[port])
-    else $error("apv_pstore port ready in reset");
+    assert property (@(posedge i_clk) !i_rst_n |=> !o_req_ready[port])
+    else $error("apv_pstore port ready in reset or in the first cycle after it");
+
+    a_request_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_valid_r[port] && !port_granted[port] |=> port_valid_r[port] && $stable(
+        port_front_r[port]
+    ))
+    else $error("apv_pstore waiting request dropped or changed before its grant");
+
+    a_no_ready_while_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_valid_r[port] && !port_granted[port] && port_accept[port] |=> !o_req_ready[port])
+    else $error("apv_pstore port ready with both entries taken");
+
+    // The round-robin arbiters serve a waiting request before any other port gets a second turn
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[port]) < PORTS)
+    else $error("apv_pstore request waited more than one turn of the other ports");
+
+    a_outstanding_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(outstanding_r[port]) <= PS_READ_LATENCY + 1)
+    else $error("apv_pstore more reads outstanding than the skid and the pipeline hold");
   end
 `endif
 

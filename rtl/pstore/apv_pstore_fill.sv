@@ -66,7 +66,9 @@ module apv_pstore_fill
   localparam int unsigned WORD_COL_W = (HEAD_ROW_WORDS > 1) ? $clog2(HEAD_ROW_WORDS) : 1;
   localparam int unsigned BIN_POS_LSB = OFF_W;
 
-  // Held entry
+  // Held entry, with a skid entry behind it
+  logic                                           open_r;
+  logic                                           in_room;
   logic                                           held_valid_r;
   entry_kind_e                                    held_kind_r;
   logic        [    PAYLOAD_W-1:0]                held_payload_r;
@@ -162,7 +164,6 @@ module apv_pstore_fill
   assign start = consume && is_sof;
   assign finish = consume && is_eof && frame_open_r;
   assign stop = consume && is_stop;
-  assign o_in_ready = i_rst_n && (!held_valid_r || consume);
 
   // Locate the record in its bin
   assign rec_bx = held_rec.x[BIN_POS_LSB+:BINX_W];
@@ -186,21 +187,32 @@ module apv_pstore_fill
   assign side_lane = count_r[SIDE_LANE_W-1:0];
   assign side_word_full = (32'(side_lane) == SIDE_PER_WORD - 1);
 
-  // Take a new entry
+  // Open the input one cycle after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_valid_r <= 1'b0;
-    end else if (o_in_ready) begin
-      held_valid_r <= i_in_valid;
+      open_r <= 1'b0;
+    end else begin
+      open_r <= 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (o_in_ready && i_in_valid) begin
-      held_kind_r    <= i_in.kind;
-      held_payload_r <= i_in.payload;
-    end
-  end
+  // Take a new entry. The ready comes from the skid flag, so the decisions on the held entry do
+  // not reach it.
+  assign o_in_ready = open_r && in_room;
+
+  apv_skid #(
+      .WIDTH($bits(fit_out_t))
+  ) u_held (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(1'b0),
+      .o_room (in_room),
+      .i_take (i_in_valid && o_in_ready),
+      .i_data (i_in),
+      .o_valid(held_valid_r),
+      .o_data ({held_kind_r, held_payload_r}),
+      .i_ready(consume)
+  );
 
   // Track the open frame and its bin rows
   always_ff @(posedge i_clk) begin
@@ -393,6 +405,19 @@ module apv_pstore_fill
       i_in
   ))
   else $error("apv_pstore_fill input changed while stalled");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_in_ready)
+  else $error("apv_pstore_fill input ready in reset or in the first cycle after it");
+
+  a_held_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_valid_r && !consume |=> held_valid_r && $stable(
+      held_kind_r
+  ) && $stable(
+      held_payload_r
+  ))
+  else $error("apv_pstore_fill held entry dropped or changed before it was used");
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(MAX_PARTICLES))

@@ -56,6 +56,7 @@ module apv_search
   logic    [    BINS_Y_W-1:0]                 bins_y;
   logic                                       ctx_changed;
   logic                                       derived_ok;
+  logic                                       derived_valid_r;
   logic    [             4:0]                 root_busy;
   logic    [  DIAGONAL_W-1:0]                 diagonal1_root;
   logic    [  DIAGONAL_W-1:0]                 diagonal_near_root;
@@ -201,6 +202,16 @@ module apv_search
 
   assign derived_ok = !ctx_changed && (root_busy == '0);
 
+  // Let the lanes step only on settled radii. A job taken in the cycle that the context
+  // changes waits in its setup state until the new roots are out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      derived_valid_r <= 1'b0;
+    end else begin
+      derived_valid_r <= derived_ok;
+    end
+  end
+
   // Steer jobs to the preferred lane, or to the other when it is full
   always_comb begin
     job_lane = job_lane_r;
@@ -209,7 +220,9 @@ module apv_search
     end
   end
 
-  assign o_job_ready = derived_ok && !i_abort && (|lane_job_ready);
+  // Take jobs whenever a context is free, so that no input reaches the ready. A job taken in an
+  // abort cycle is dropped with the others.
+  assign o_job_ready = primed_r && (|lane_job_ready);
   assign job_take    = i_job_valid && o_job_ready;
 
   always_comb begin
@@ -251,6 +264,7 @@ module apv_search
         .i_bins_x_last  (bins_x_last_r),
         .i_bins_y_last  (bins_y_last_r),
         .i_track_cap    (track_cap_r),
+        .i_derived_valid(derived_valid_r),
         .i_abort        (i_abort),
         .o_idle         (lane_idle[lane]),
         .i_job_valid    (lane_job_valid[lane]),
@@ -301,8 +315,9 @@ module apv_search
       .i_ready(i_claim_ready)
   );
 
-  // Hold results back in the abort cycle to avoid completing an aborted job
-  assign o_claim_valid = claim_valid_r && !i_abort;
+  // Send the claim straight from its flop. A claim still on the port in the first abort cycle
+  // is dropped by the claim table, which sees the same abort.
+  assign o_claim_valid = claim_valid_r;
   assign o_claim       = claim_r;
   assign o_idle        = (&lane_idle) && !claim_valid_r;
 
@@ -340,6 +355,14 @@ module apv_search
       o_claim
   ))
   else $error("apv_search claim changed under back-pressure");
+
+  a_no_claim_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !o_claim_valid)
+  else $error("apv_search claim offered after an abort");
+
+  a_not_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_job_ready && !o_claim_valid)
+  else $error("apv_search port ready in the cycle after a reset edge");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)

@@ -19,6 +19,7 @@ module apv_search_lane
     input  logic      [      BINX_W-1:0] i_bins_x_last,
     input  logic      [      BINY_W-1:0] i_bins_y_last,
     input  logic      [CAND_COUNT_W-1:0] i_track_cap,
+    input  logic                         i_derived_valid,
     input  logic                         i_abort,
     output logic                         o_idle,
 
@@ -44,6 +45,9 @@ module apv_search_lane
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
   localparam int unsigned RESERVE_W = $clog2(RECORD_QUEUE_DEPTH + 1);
+
+  // The store answers each port in order and holds at most this many reads unanswered
+  localparam int unsigned PENDING_ENTRIES = PS_READ_LATENCY + 1;
 
   // Walk state and candidate lists, packed so that synthesis keeps them in flops rather than
   // inferring memories wider than the flow takes
@@ -78,8 +82,8 @@ module apv_search_lane
   logic                                                           record_room;
 
   // Responses
-  pending_t    [ LANE_PORTS-1:0][PS_READ_LATENCY-1:0]             pending_r;
-  pending_t    [ LANE_PORTS-1:0][PS_READ_LATENCY-1:0]             pending_nxt;
+  pending_t    [ LANE_PORTS-1:0][PENDING_ENTRIES-1:0]             pending_r;
+  pending_t    [ LANE_PORTS-1:0][PENDING_ENTRIES-1:0]             pending_nxt;
   pending_t    [ LANE_PORTS-1:0]                                  response;
   logic        [ LANE_PORTS-1:0][        INDEX_W-1:0]             response_index;
   logic        [ LANE_PORTS-1:0]                                  response_live;
@@ -235,20 +239,34 @@ module apv_search_lane
     assign o_ps_req_valid[port] = request_valid_r[port];
     assign o_ps_req[port] = request_r[port];
 
-    // Track requests until their responses return
+    // Queue sent requests in order, the oldest at entry 0, and retire one per answer. The
+    // answer can come later than the read latency when the store held the request back.
     always_comb begin
-      for (int stage = PS_READ_LATENCY - 1; stage > 0; stage--) begin
-        pending_nxt[port][stage] = pending_r[port][stage-1];
+      logic placed;
+      pending_nxt[port] = pending_r[port];
+      if (i_ps_rsp_valid[port]) begin
+        for (int entry = 0; entry < PENDING_ENTRIES - 1; entry++) begin
+          pending_nxt[port][entry] = pending_r[port][entry+1];
+        end
+        pending_nxt[port][PENDING_ENTRIES-1] = '0;
       end
-      pending_nxt[port][0] = '0;
-      if (request_sent[port]) begin
-        pending_nxt[port][0].valid = 1'b1;
-        pending_nxt[port][0].ctx   = request_ctx_r[port];
-        pending_nxt[port][0].op    = request_r[port].op;
+
+      // Append behind the last waiting entry
+      placed = 1'b0;
+      for (int entry = 0; entry < PENDING_ENTRIES; entry++) begin
+        if (request_sent[port] && !placed && !pending_nxt[port][entry].valid) begin
+          pending_nxt[port][entry].valid = 1'b1;
+          pending_nxt[port][entry].stale = 1'b0;
+          pending_nxt[port][entry].ctx   = request_ctx_r[port];
+          pending_nxt[port][entry].op    = request_r[port].op;
+          placed = 1'b1;
+        end
       end
+
+      // Mark every read of an aborted job, so that its answer is dropped
       if (i_abort) begin
-        for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
-          pending_nxt[port][stage].stale = pending_nxt[port][stage].valid;
+        for (int entry = 0; entry < PENDING_ENTRIES; entry++) begin
+          pending_nxt[port][entry].stale = pending_nxt[port][entry].valid;
         end
       end
     end
@@ -261,8 +279,8 @@ module apv_search_lane
       end
     end
 
-    assign response[port]       = pending_r[port][PS_READ_LATENCY-1];
-    assign response_live[port]  = response[port].valid && !response[port].stale && !i_abort;
+    assign response[port]       = pending_r[port][0];
+    assign response_live[port]  = i_ps_rsp_valid[port] && !response[port].stale && !i_abort;
     assign response_index[port] = response[port].ctx[INDEX_W-1:0];
     assign response_op[port]    = response[port].op;
 
@@ -335,9 +353,10 @@ module apv_search_lane
     sample_qy = walk_r[queue_index].qy;
   end
 
-  // Pick the next arithmetic step a cycle ahead to keep the arbiter out of the adder path
+  // Pick the next arithmetic step a cycle ahead to keep the arbiter out of the adder path. No
+  // step is picked until the radii and the candidate cap of the context are settled.
   always_comb begin
-    compute_open = compute_request;
+    compute_open = i_derived_valid ? compute_request : '0;
     if (pick_valid_r) begin
       compute_open[pick_index_r] = 1'b0;
     end
@@ -556,9 +575,7 @@ module apv_search_lane
   always_comb begin
     pending_any = 1'b0;
     for (int port = 0; port < LANE_PORTS; port++) begin
-      for (int stage = 0; stage < PS_READ_LATENCY; stage++) begin
-        pending_any = pending_any || pending_r[port][stage].valid;
-      end
+      pending_any = pending_any || pending_r[port][0].valid;
     end
   end
 
@@ -577,8 +594,24 @@ module apv_search_lane
   for (genvar port = 0; port < LANE_PORTS; port++) begin : g_port_check
     a_response_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_ps_rsp_valid[port] == response[port].valid)
-    else $error("apv_search_lane store response without a request, or a request without one");
+        i_ps_rsp_valid[port] |-> response[port].valid)
+    else $error("apv_search_lane store response without a request");
+
+    a_pending_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request_sent[port] |-> !pending_r[port][PENDING_ENTRIES-1].valid || i_ps_rsp_valid[port])
+    else $error("apv_search_lane more store reads unanswered than the store allows");
+
+    logic [PENDING_ENTRIES-1:0] pending_valid;
+
+    for (genvar entry = 0; entry < PENDING_ENTRIES; entry++) begin : g_entry
+      assign pending_valid[entry] = pending_r[port][entry].valid;
+    end
+
+    a_pending_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pending_valid & (pending_valid + 1'b1)) == '0)
+    else $error("apv_search_lane gap in the store read queue");
 
     a_response_owner_waits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -600,7 +633,7 @@ module apv_search_lane
     else $error("apv_search_lane store request changed before it was taken");
 
     a_context_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) response[port].valid
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ps_rsp_valid[port]
         |-> {1'b0, response[port].ctx} < (CTX_W + 1)'(CONTEXTS))
     else $error("apv_search_lane response tag out of range");
   end

@@ -213,27 +213,24 @@ module apv_search_step
       o_walk_nxt[c] = i_walk_r[c];
     end
 
-    // Load a new job. A rank at or past max_cand has no candidate, so it needs no walk.
+    // Load a new job
     if (i_accept) begin
-      updated          = i_walk_r[i_accept_index];
-      updated.state    = CTX_SETUP;
-      updated.kind     = i_job.kind;
-      updated.track    = i_job.track;
-      updated.round    = i_job.round;
-      updated.rank     = i_job.rank;
-      updated.qx       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
-      updated.qy       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
-      updated.base_x   = Q_W'(i_job.vx);
-      updated.base_y   = Q_W'(i_job.vy);
-      updated.phase    = PHASE_COLLECT;
-      updated.frame    = WALK_K1;
-      updated.count    = '0;
-      updated.sel      = '0;
-      updated.kept     = '0;
-      updated.kept_sel = '0;
-      if (CAND_COUNT_W'(i_job.rank) >= i_track_cap) begin
-        updated.state = CTX_FINISH;
-      end
+      updated                    = i_walk_r[i_accept_index];
+      updated.state              = CTX_SETUP;
+      updated.kind               = i_job.kind;
+      updated.track              = i_job.track;
+      updated.round              = i_job.round;
+      updated.rank               = i_job.rank;
+      updated.qx                 = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
+      updated.qy                 = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
+      updated.base_x             = Q_W'(i_job.vx);
+      updated.base_y             = Q_W'(i_job.vy);
+      updated.phase              = PHASE_COLLECT;
+      updated.frame              = WALK_K1;
+      updated.count              = '0;
+      updated.sel                = '0;
+      updated.kept               = '0;
+      updated.kept_sel           = '0;
       o_walk_nxt[i_accept_index] = updated;
     end
 
@@ -286,17 +283,22 @@ module apv_search_step
       owner   = i_compute_walk;
       updated = owner;
       unique case (owner.state)
+        // A rank at or past max_cand has no candidate, so it needs no walk. The cap is read
+        // here rather than at acceptance, because a job can arrive with a new context.
         CTX_SETUP: begin
-          if (owner.kind == JOB_ESTABLISHED) begin
+          if (CAND_COUNT_W'(owner.rank) >= i_track_cap) begin
+            updated.state = CTX_FINISH;
+          end else if (owner.kind == JOB_ESTABLISHED) begin
             updated.qx     = owner.qx + owner.base_x;
             updated.qy     = owner.qy + owner.base_y;
             updated.base_x = owner.qx + (owner.base_x <<< 1);
             updated.base_y = owner.qy + (owner.base_y <<< 1);
+            updated.state  = CTX_BOX;
           end else begin
             updated.base_x = owner.qx;
             updated.base_y = owner.qy;
+            updated.state  = CTX_BOX;
           end
-          updated.state = CTX_BOX;
         end
         CTX_BOX: begin
           if (owner.phase == PHASE_COST) begin

@@ -245,6 +245,7 @@ module apv_top
   ) u_assign (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_abort           (search_abort),
       .i_clear_valid     (clear_valid),
       .i_clear_count     (clear_count),
       .o_clear_done      (clear_done),

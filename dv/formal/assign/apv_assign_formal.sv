@@ -12,6 +12,7 @@ module apv_assign_formal
     input logic                      i_rst_n,
     input logic                      i_clear_valid,
     input logic        [COUNT_W-1:0] i_clear_count,
+    input logic                      i_abort,
     input logic                      i_claim_valid,
     input claim_t                    i_claim,
     input logic                      i_lookup_valid,
@@ -46,6 +47,7 @@ module apv_assign_formal
   logic        [        TRACKS-1:0]             round1_claimed_r;
   logic        [        TRACKS-1:0]             round2_claimed_r;
   logic                                         claim_fire;
+  logic                                         claim_keep;
   logic                                         lookup_fire;
   logic                                         idle;
   logic                                         claim_allowed;
@@ -61,6 +63,7 @@ module apv_assign_formal
       .i_clear_valid     (i_clear_valid),
       .i_clear_count     (i_clear_count),
       .o_clear_done      (clear_done),
+      .i_abort           (i_abort),
       .i_claim_valid     (i_claim_valid),
       .o_claim_ready     (claim_ready),
       .i_claim           (i_claim),
@@ -74,6 +77,7 @@ module apv_assign_formal
   );
 
   assign claim_fire = i_claim_valid && claim_ready;
+  assign claim_keep = claim_fire && !i_abort;
   assign lookup_fire = i_lookup_valid && lookup_ready;
   assign idle = (inflight_r == '0) && (lookup_valid_r == '0);
   assign claim_track = i_claim.track[TIDX_W-1:0];
@@ -108,7 +112,7 @@ module apv_assign_formal
       lookup_valid_r   <= '0;
       lookup_track_r   <= '0;
     end else begin
-      inflight_r <= inflight_r + {3'd0, claim_fire} - {3'd0, applied};
+      inflight_r <= inflight_r + {3'd0, claim_keep} - {3'd0, applied};
       lookup_valid_r <= {
         lookup_valid_r[LOOKUP_LATENCY-2:0], lookup_fire && (i_lookup.kind == LOOKUP_STATE)
       };
@@ -180,6 +184,10 @@ module apv_assign_formal
   c_third_claim :
   cover property (@(posedge i_clk) i_rst_n && (round_r == 2'd3) && claim_fire
                   && round1_claimed_r[claim_track] && round2_claimed_r[claim_track]);
+
+  // Show that a claim can be dropped by an abort while earlier ones are still in flight
+  c_claim_dropped :
+  cover property (@(posedge i_clk) i_rst_n && claim_fire && i_abort && (inflight_r != '0));
 
   // Show that forwarding meets both the claim table and a packed word
   c_entry_forward :

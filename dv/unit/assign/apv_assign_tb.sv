@@ -29,6 +29,7 @@ module apv_assign_tb;
   logic                      clear_valid;
   logic        [COUNT_W-1:0] clear_count;
   logic                      clear_done;
+  logic                      abort;
   logic                      claim_valid;
   logic                      claim_ready;
   claim_t                    claim;
@@ -45,6 +46,11 @@ module apv_assign_tb;
   int unsigned               applied_count;
   int unsigned               sent_count;
   int unsigned               checks;
+  int unsigned               dropped_count;
+
+  // Tracks whose claim is offered in an abort cycle in the running round
+  bit                        drop_track       [   MAX_TRACKS];
+  int unsigned               abort_noise;
 
   // Scenario: ranked candidate lists per track
   int unsigned               particles;
@@ -68,6 +74,7 @@ module apv_assign_tb;
   bit                        model_holds      [   MAX_TRACKS];
   bit                        model_pend2      [   MAX_TRACKS];
   bit                        model_pend3      [   MAX_TRACKS];
+  bit                        model_known      [   MAX_TRACKS];
 
   apv_assign #(
       .MAX_TRACKS     (MAX_TRACKS),
@@ -79,6 +86,7 @@ module apv_assign_tb;
       .i_clear_valid     (clear_valid),
       .i_clear_count     (clear_count),
       .o_clear_done      (clear_done),
+      .i_abort           (abort),
       .i_claim_valid     (claim_valid),
       .o_claim_ready     (claim_ready),
       .i_claim           (claim),
@@ -113,7 +121,8 @@ module apv_assign_tb;
     int unsigned part = int'(request.particle);
     int unsigned key = int'(request.key);
     bit          wins;
-    model_rank[track] = int'(request.rank);
+    model_known[track] = 1'b1;
+    model_rank[track]  = int'(request.rank);
     if (!request.has_cand) begin
       model_holds[track] = 1'b0;
       model_pend2[track] = 1'b0;
@@ -260,12 +269,23 @@ module apv_assign_tb;
     end
   endtask
 
-  // Send claims in the given order, a random gap before some
+  // Leave the claim port idle for a cycle, sometimes with the abort high
+  task automatic idle_cycle();
+    abort = ($urandom_range(99) < abort_noise);
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
+  // Send claims in the given order, a random gap before some. A claim of a dropped track is
+  // offered with the abort high and must leave no trace, and some gap cycles carry an abort too.
   task automatic send_claims(ref claim_t order[$], input int unsigned gap_percent);
     foreach (order[index]) begin
-      while ($urandom_range(99) < gap_percent) @(negedge clk);
+      bit dropped;
+      dropped = drop_track[int'(order[index].track)];
+      while ($urandom_range(99) < gap_percent) idle_cycle();
       claim_valid = 1'b1;
       claim = order[index];
+      abort = dropped;
       #1;
       while (!claim_ready) begin
         @(negedge clk);
@@ -274,10 +294,12 @@ module apv_assign_tb;
       // Apply the claim after any look-up of the same cycle has taken its expectation, because
       // a look-up accepted together with a claim is answered before that claim
       #1;
-      live_claim(order[index]);
+      if (!dropped) live_claim(order[index]);
       @(negedge clk);
       claim_valid = 1'b0;
-      sent_count++;
+      abort = 1'b0;
+      if (dropped) dropped_count++;
+      else sent_count++;
     end
   endtask
 
@@ -340,9 +362,11 @@ module apv_assign_tb;
     end
   endtask
 
+  // The round state is never cleared, so a track whose every claim was dropped since reset has
+  // none to compare
   task automatic check_states(input string where);
     for (int track = 0; track < MAX_TRACKS; track++) begin
-      if (active[track]) check_state(where, track);
+      if (active[track] && model_known[track]) check_state(where, track);
     end
   endtask
 
@@ -435,8 +459,10 @@ module apv_assign_tb;
     check_holders(where);
   endtask
 
-  // Run the three rounds in a random order and compare every round with the model
-  task automatic run_linking(input int unsigned gap_percent, input string name);
+  // Run the three rounds in a random order and compare every round with the model. A share of
+  // the claims can be dropped by an abort, and the model then never sees them.
+  task automatic run_linking(input int unsigned gap_percent, input string name,
+                             input int unsigned drop_percent = 0);
     claim_t order[$];
     clear_table(particles);
     for (int round = 1; round <= 3; round++) begin
@@ -460,7 +486,10 @@ module apv_assign_tb;
       end
 
       // Model in track order, the design in a shuffled order
-      foreach (order[index]) model_claim(order[index]);
+      foreach (order[index]) begin
+        drop_track[int'(order[index].track)] = ($urandom_range(99) < drop_percent);
+        if (!drop_track[int'(order[index].track)]) model_claim(order[index]);
+      end
       order.shuffle();
       if (gap_percent > 0) begin
         probing = 1'b1;
@@ -475,6 +504,7 @@ module apv_assign_tb;
         send_claims(order, gap_percent);
       end
       wait_applied();
+      for (int track = 0; track < MAX_TRACKS; track++) drop_track[track] = 1'b0;
       check_held_count($sformatf("%s round %0d", name, round));
       check_states($sformatf("%s round %0d", name, round));
     end
@@ -715,6 +745,13 @@ module apv_assign_tb;
     cycle = 0;
     applied_count = 0;
     sent_count = 0;
+    dropped_count = 0;
+    abort_noise = 0;
+    for (int track = 0; track < MAX_TRACKS; track++) begin
+      drop_track[track]  = 1'b0;
+      model_known[track] = 1'b0;
+    end
+    abort = 1'b0;
     rst_n = 1'b0;
     clear_valid = 1'b0;
     clear_count = '0;
@@ -757,6 +794,17 @@ module apv_assign_tb;
         $display("scenario %0d done, %0d checks, %0d errors", scenario + 1, checks, errors);
       end
     end
+
+    $display("claims dropped by an abort");
+    abort_noise = 20;
+    for (int scenario = 0; scenario < ((SCENARIOS < 8) ? int'(SCENARIOS) : 8); scenario++) begin
+      int unsigned gap = (scenario % 2 == 0) ? 30 : 0;
+      make_scenario(scenario % 4);
+      run_linking(gap, $sformatf("abort scenario %0d", scenario), 25);
+    end
+    abort_noise = 0;
+    $display("%0d claims dropped, %0d checks, %0d errors", dropped_count, checks, errors);
+    if (dropped_count == 0) fail("no claim met an abort");
 
     $display("reset under traffic");
     for (int attempt = 0; attempt < 3; attempt++) begin

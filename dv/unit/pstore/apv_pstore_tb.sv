@@ -321,20 +321,19 @@ module apv_pstore_tb;
     return result;
   endfunction
 
-  // One read at a time, the response checked at exactly PS_READ_LATENCY cycles
+  // One read at a time. The answer comes PS_READ_LATENCY cycles after acceptance, later by the
+  // cycles the read waits for its RAM.
   task automatic access (input int unsigned port, input int unsigned slot, input read_t read,
                          output ps_rsp_t result);
-    int unsigned waited = 0;
     int unsigned accepted;
+    int unsigned waited;
     port_valid[port] = 1'b1;
     port_req[port]   = '{op: read.op, slot: SLOT_W'(slot), addr: PART_W'(read.addr)};
     #1;
     while (!req_ready[port]) begin
       @(negedge clk);
       #1;
-      waited++;
     end
-    if (waited > max_wait[port]) max_wait[port] = waited;
     accepted = cycle;
     @(negedge clk);
     port_valid[port] = 1'b0;
@@ -343,15 +342,21 @@ module apv_pstore_tb;
         fail($sformatf("port %0d response %0d cycles after acceptance", port, step));
       @(negedge clk);
     end
-    if (!rsp_valid[port] || cycle != accepted + PS_READ_LATENCY) begin
-      fail($sformatf("port %0d response missing %0d cycles after acceptance", port, PS_READ_LATENCY
-           ));
+    while (!rsp_valid[port] && cycle < accepted + PS_READ_LATENCY + PORTS) @(negedge clk);
+    if (!rsp_valid[port]) begin
+      fail(
+          $sformatf(
+          "port %0d response missing %0d cycles after acceptance", port, PS_READ_LATENCY + PORTS - 1
+          ));
     end
+    waited = cycle - accepted - PS_READ_LATENCY;
+    if (waited > max_wait[port]) max_wait[port] = waited;
     result = rsp[port];
   endtask
 
   // Reads back to back on one port, each checked against the expected answer. Reads of a slot
-  // that is filling when they are accepted must come back blank.
+  // that is filling when they are accepted must come back blank. A read waits for its RAM from
+  // the later of its earliest answer cycle and the cycle after the answer before it.
   task automatic stream(input int unsigned port, input int unsigned slot, input read_t reads[$],
                         output int unsigned waits);
     int unsigned accepted_at          [$];
@@ -359,11 +364,11 @@ module apv_pstore_tb;
     bit          blank                [$];
     int unsigned received = 0;
     int unsigned total = reads.size();
+    int unsigned last_answer = 0;
     waits = 0;
     fork
       begin
         foreach (reads[index]) begin
-          int unsigned waited = 0;
           port_valid[port] = 1'b1;
           port_req[port] = '{
               op: reads[index].op,
@@ -374,10 +379,7 @@ module apv_pstore_tb;
           while (!req_ready[port]) begin
             @(negedge clk);
             #1;
-            waited++;
           end
-          waits += waited;
-          if (waited > max_wait[port]) max_wait[port] = waited;
           accepted_at.push_back(cycle);
           wanted.push_back(reads[index]);
           blank.push_back(desc[slot].state == SLOT_FILLING);
@@ -389,18 +391,28 @@ module apv_pstore_tb;
         while (received < total) begin
           @(negedge clk);
           if (rsp_valid[port]) begin
-            read_t   read;
-            ps_rsp_t want;
-            bit      filling;
+            read_t       read;
+            ps_rsp_t     want;
+            bit          filling;
+            int unsigned earliest;
+            int unsigned waited;
             if (wanted.size() == 0) begin
               fail($sformatf("port %0d response without a request", port));
               break;
             end
             read = wanted.pop_front();
             filling = blank.pop_front();
-            if (cycle != accepted_at.pop_front() + PS_READ_LATENCY) begin
-              fail($sformatf("port %0d response off its latency", port));
+            earliest = accepted_at.pop_front() + PS_READ_LATENCY;
+            if (received > 0 && last_answer + 1 > earliest) earliest = last_answer + 1;
+            if (cycle < earliest) begin
+              fail($sformatf("port %0d response before its latency", port));
+              waited = 0;
+            end else begin
+              waited = cycle - earliest;
             end
+            waits += waited;
+            if (waited > max_wait[port]) max_wait[port] = waited;
+            last_answer = cycle;
             want = filling ? '0 : expected(port, slot, read);
 
             // A record past the count of a closed slot holds no defined value
@@ -847,16 +859,17 @@ module apv_pstore_tb;
     directed_frame(MAX_WIDTH, MAX_HEIGHT, MAX_PARTICLES / 2 + 7, 1'b1);
   endtask
 
-  // Hold reset for a few cycles and check that no port is ready meanwhile
+  // Hold reset for a few cycles and check that no port is ready after its first edge or in the
+  // first cycle after it. Return in that first cycle, so that the caller can offer at once.
   task automatic pulse_reset();
     rst_n = 1'b0;
     stop_traffic = 1'b1;
     in_valid = 1'b0;
     for (int port = 0; port < PORTS; port++) port_valid[port] = 1'b0;
     repeat (3) begin
+      @(negedge clk);
       #1;
       if (in_ready || req_ready != '0) fail("ready during reset");
-      @(negedge clk);
     end
     rst_n = 1'b1;
     stop_traffic = 1'b0;
@@ -867,10 +880,18 @@ module apv_pstore_tb;
     walked_frames = 0;
     close_queue.delete();
     #1;
-    if (!in_ready || req_ready != '1 || rsp_valid != '0) fail("ports not ready after reset");
+    if (in_ready || req_ready != '0) fail("ready in the first cycle after reset");
+    if (rsp_valid != '0) fail("response after reset");
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (desc[slot] != '0) fail($sformatf("slot %0d descriptor not cleared by reset", slot));
     end
+    fork
+      begin
+        @(negedge clk);
+        #1;
+        if (!in_ready || req_ready != '1) fail("ports not ready in the second cycle after reset");
+      end
+    join_none
   endtask
 
   // Reset while a side word is half full, and while a bin row is half written

@@ -2,6 +2,7 @@
 
 PSTORE_TB_DIR := $(BUILD)/unit/pstore
 PSTORE_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_pkg.sv rtl/common/apv_ram_sp.sv \
+	rtl/common/apv_skid.sv \
 	rtl/pstore/apv_pstore_pkg.sv rtl/pstore/apv_pstore_arb.sv rtl/pstore/apv_pstore_fill.sv rtl/pstore/apv_pstore.sv \
 	dv/unit/pstore/apv_pstore_tb.sv
 PSTORE_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \

@@ -40,6 +40,7 @@ module apv_search_tb #(
     int          edge_pct;
     int          twin_pct;
     int          store_ready_pct;
+    int          store_wait_pct;
     int          out_ready_pct;
     int          job_pct;
     int          exact_pct;
@@ -65,6 +66,7 @@ module apv_search_tb #(
   logic                      rst_n;
 
   link_ctx_t                 ctx;
+  link_ctx_t                 ctx_next;
   logic                      abort;
   logic                      idle;
   logic                      job_valid;
@@ -118,12 +120,18 @@ module apv_search_tb #(
   longint                    read_kinds        [       2];
   longint                    busy_cycles       [PS_LANES];
   longint                    conflict_cycles;
+  bit                        abort_last;
 
-  // Store port model: random ready, one grant per slot and array, fixed latency
-  logic       [PS_LANES-1:0] offer_ready_r;
-  int                        conflict_turn_r;
-  logic       [PS_LANES-1:0] rsp_valid_pipe    [ LATENCY];
-  ps_rsp_t    [PS_LANES-1:0] rsp_data_pipe     [ LATENCY];
+  // Store port model: random ready, one grant per slot and array, answers in order per port at
+  // the read latency or later, and at most LATENCY + 1 reads unanswered per port
+  localparam int unsigned STORE_OUTSTANDING = LATENCY + 1;
+  logic    [PS_LANES-1:0] offer_ready_r;
+  int                     conflict_turn_r;
+  ps_rsp_t                answer_data     [PS_LANES][$];
+  longint                 answer_due      [PS_LANES][$];
+  logic    [PS_LANES-1:0] rsp_valid_r;
+  ps_rsp_t [PS_LANES-1:0] rsp_data_r;
+  longint                 late_answers;
 
   apv_search #(
       .CONTEXTS(CONTEXTS)
@@ -747,18 +755,17 @@ module apv_search_tb #(
     write_slot(slots[2], ROLE_K1, role_count[ROLE_K1] / 2);
     write_slot(slots[3], ROLE_K2, role_count[ROLE_K2] / 3);
 
-    ctx          = '0;
-    ctx.frame_k  = FRAME_W'($urandom());
-    ctx.slot_k   = SLOT_W'(slots[3]);
-    ctx.slot_k1  = SLOT_W'(role_slot[ROLE_K1]);
-    ctx.slot_k2  = SLOT_W'(role_slot[ROLE_K2]);
-    ctx.width    = DIM_W'(scene.width);
-    ctx.height   = DIM_W'(scene.height);
-    ctx.r1_sq    = DIST_W'(r1_sq);
-    ctx.r2_sq    = DIST_W'(r2_sq);
-    ctx.rb_sq    = DIST_W'(rb_sq);
-    ctx.max_cand = 3'(scene.max_cand);
-    ctx.empty_k2 = scene.empty_k2;
+    ctx_next          = '0;
+    ctx_next.frame_k  = FRAME_W'($urandom());
+    ctx_next.slot_k1  = SLOT_W'(role_slot[ROLE_K1]);
+    ctx_next.slot_k2  = SLOT_W'(role_slot[ROLE_K2]);
+    ctx_next.width    = DIM_W'(scene.width);
+    ctx_next.height   = DIM_W'(scene.height);
+    ctx_next.r1_sq    = DIST_W'(r1_sq);
+    ctx_next.r2_sq    = DIST_W'(r2_sq);
+    ctx_next.rb_sq    = DIST_W'(rb_sq);
+    ctx_next.max_cand = 3'(scene.max_cand);
+    ctx_next.empty_k2 = scene.empty_k2;
   endtask
 
   // Grant one port per slot and head array or record bank in a cycle, as the store does,
@@ -772,6 +779,9 @@ module apv_search_tb #(
     int port;
     int other;
     ps_req_ready = offer_ready_r;
+    for (int lane = 0; lane < PS_LANES; lane++) begin
+      if (answer_due[lane].size() >= STORE_OUTSTANDING) ps_req_ready[lane] = 1'b0;
+    end
     for (int step = 0; step < PS_LANES; step++) begin
       port = (conflict_turn_r + step) % PS_LANES;
       if (!(ps_req_valid[port] && ps_req_ready[port])) continue;
@@ -784,10 +794,8 @@ module apv_search_tb #(
     end
   end
 
-  // Answer store requests a fixed latency after acceptance
+  // Answer store requests in order, LATENCY cycles after acceptance or, held back, later
   always @(posedge clk) begin
-    logic    [PS_LANES-1:0] next_valid;
-    ps_rsp_t [PS_LANES-1:0] next_data;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       ps_rsp_t data;
       data = ps_rsp_t'($bits(ps_rsp_t)'({$urandom(), $urandom()}));
@@ -823,8 +831,28 @@ module apv_search_tb #(
           data.rec = rec_mem[slot][addr];
         end
       end
-      next_valid[lane] = rst_n && ps_req_valid[lane] && ps_req_ready[lane];
-      next_data[lane]  = data;
+      if (rst_n && ps_req_valid[lane] && ps_req_ready[lane]) begin
+        longint due;
+        due = cycle + LATENCY - 1;
+        if (answer_due[lane].size() > 0 && answer_due[lane][$] >= due)
+          due = answer_due[lane][$] + 1;
+        if (pct_hit(scene.store_wait_pct) != 0) begin
+          due += $urandom_range(3, 1);
+          late_answers++;
+        end
+        answer_data[lane].push_back(data);
+        answer_due[lane].push_back(due);
+      end
+      if (!rst_n) begin
+        answer_data[lane].delete();
+        answer_due[lane].delete();
+      end
+      rsp_valid_r[lane] <= 1'b0;
+      if (answer_due[lane].size() > 0 && answer_due[lane][0] <= cycle) begin
+        void'(answer_due[lane].pop_front());
+        rsp_data_r[lane]  <= answer_data[lane].pop_front();
+        rsp_valid_r[lane] <= 1'b1;
+      end
       offer_ready_r[lane] <= 1'(pct_hit(scene.store_ready_pct));
       if (rst_n && ps_req_valid[lane]) begin
         busy_cycles[lane]++;
@@ -834,16 +862,10 @@ module apv_search_tb #(
     if (rst_n && (ps_req_valid & offer_ready_r & ~ps_req_ready) != '0) begin
       conflict_cycles++;
     end
-    for (int stage = LATENCY - 1; stage > 0; stage--) begin
-      rsp_valid_pipe[stage] <= rst_n ? rsp_valid_pipe[stage-1] : '0;
-      rsp_data_pipe[stage]  <= rsp_data_pipe[stage-1];
-    end
-    rsp_valid_pipe[0] <= next_valid;
-    rsp_data_pipe[0]  <= next_data;
   end
 
-  assign ps_rsp_valid = rsp_valid_pipe[LATENCY-1];
-  assign ps_rsp       = rsp_data_pipe[LATENCY-1];
+  assign ps_rsp_valid = rsp_valid_r;
+  assign ps_rsp       = rsp_data_r;
 
   // Offer queued jobs
   always @(posedge clk) begin
@@ -853,7 +875,8 @@ module apv_search_tb #(
     if (!rst_n && reset_cycles > 0 && job_ready) begin
       fail("job port ready in reset");
     end
-    if (rst_n && job_valid && job_ready) begin
+    // A job taken in an abort cycle is dropped inside the unit
+    if (rst_n && !abort && job_valid && job_ready) begin
       jobs_accepted++;
       if (first_job_cycle < 0) first_job_cycle = cycle;
       if (job.kind == JOB_ESTABLISHED) begin
@@ -875,7 +898,13 @@ module apv_search_tb #(
   // Check every result against the reference
   always @(posedge clk) begin
     claim_ready <= 1'(pct_hit(scene.out_ready_pct));
-    if (rst_n && claim_valid && claim_ready) begin
+    abort_last  <= abort;
+    if (rst_n && abort_last && claim_valid) begin
+      fail("claim offered in the cycle after an abort");
+    end
+
+    // The receiver drops a claim taken in an abort cycle
+    if (rst_n && !abort && claim_valid && claim_ready) begin
       claims_seen++;
       last_result_cycle = cycle;
       if (!claim_exp.exists(int'(claim.track))) begin
@@ -925,7 +954,7 @@ module apv_search_tb #(
     if (rst_n && !abort && claim_held && (!claim_valid || claim != claim_last)) begin
       fail("claim changed or vanished while held back");
     end
-    claim_held <= rst_n && claim_valid && !claim_ready;
+    claim_held <= rst_n && !abort && claim_valid && !claim_ready;
     claim_last <= claim;
   end
 
@@ -947,6 +976,7 @@ module apv_search_tb #(
     scene = setting;
     void'($urandom(scene.seed));
     errors_before = errors;
+    hold_jobs = 1'b1;
     $display(
         "[%0d] scenario %s: %0dx%0d, %0d particles, %0d established and %0d one-point jobs, max_cand %0d",
         cycle, scene.name, scene.width, scene.height, scene.particles + scene.extras,
@@ -965,6 +995,7 @@ module apv_search_tb #(
     last_result_cycle = -1;
     dropped           = 0;
     conflict_cycles   = 0;
+    late_answers      = 0;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       reads[lane]       = 0;
       busy_cycles[lane] = 0;
@@ -972,20 +1003,48 @@ module apv_search_tb #(
     read_kinds  = '{0, 0};
     start_cycle = cycle;
     limit       = 1000 * longint'(job_queue.size()) + 4000;
-    hold_jobs   = 1'b0;
+
+    // Offer the first job in the cycle that the new context appears, before its radii settle
+    @(negedge clk);
+    ctx = ctx_next;
+    if (job_queue.size() > 0) begin
+      job       = job_queue.pop_front();
+      job_valid = 1'b1;
+      #0;
+      if (!job_ready) fail("job port not ready in the cycle the context changes");
+    end
+    @(negedge clk);
+    hold_jobs = 1'b0;
 
     while (job_queue.size() > 0 || job_valid || claim_exp.size() > 0) begin
       @(posedge clk);
       if (scene.abort_at > 0 && cycle - start_cycle == scene.abort_at) begin
-        abort <= 1'b1;
-        @(posedge clk);
-        abort <= 1'b0;
+        bit claim_met;
+        bit job_met;
+
+        // Abort once a claim is waiting and a job is on offer, so that both meet it
+        @(negedge clk);
+        for (int spin = 0; spin < 2000 && !(claim_valid && job_valid && job_ready); spin++) begin
+          @(negedge clk);
+        end
+        claim_met   = claim_valid;
+        job_met     = job_valid && job_ready;
+        abort       = 1'b1;
+        claim_ready = 1'b1;
+        @(negedge clk);
+        abort     = 1'b0;
         hold_jobs = 1'b1;
         dropped   = claim_exp.size();
         claim_exp.delete();
-        $display("[%0d] scenario %s: abort dropped %0d jobs in flight", cycle, scene.name, dropped);
-        repeat (LATENCY + 2) @(posedge clk);
-        if (!idle) fail("not idle after abort and the store latency");
+        $display(
+            "[%0d] scenario %s: abort dropped %0d jobs in flight, claim taken in the abort cycle %0d, job taken %0d",
+            cycle, scene.name, dropped, claim_met, job_met);
+        if (!claim_met || !job_met) fail("abort did not meet both a claim and a job");
+        // Stale answers still come in, each no later than three cycles past its due cycle
+        for (int spin = 0; spin < 4 * STORE_OUTSTANDING * (LATENCY + 3) && !idle; spin++) begin
+          @(posedge clk);
+        end
+        if (!idle) fail("not idle after abort once the store has answered");
         hold_jobs = 1'b0;
       end
       if (scene.reset_at > 0 && cycle - start_cycle == scene.reset_at) begin
@@ -1021,9 +1080,9 @@ module apv_search_tb #(
     all_reads = 0;
     for (int port = 0; port < PS_LANES; port++) all_reads += reads[port];
     $display(
-        "[%0d] scenario %s: reads head %0d rec %0d, port requests held %0d/%0d/%0d/%0d cycles, %0d conflict cycles",
+        "[%0d] scenario %s: reads head %0d rec %0d, port requests held %0d/%0d/%0d/%0d cycles, %0d conflict cycles, %0d late answers",
         cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], busy_cycles[0], busy_cycles[1],
-        busy_cycles[2], busy_cycles[3], conflict_cycles);
+        busy_cycles[2], busy_cycles[3], conflict_cycles, late_answers);
     if (scene.measure && first_job_cycle >= 0) begin
       span = last_result_cycle - first_job_cycle + 1;
       $display(
@@ -1056,6 +1115,7 @@ module apv_search_tb #(
     s.edge_pct         = 20;
     s.twin_pct         = 5;
     s.store_ready_pct  = 70;
+    s.store_wait_pct   = 0;
     s.out_ready_pct    = 60;
     s.job_pct          = 80;
     s.exact_pct        = 15;
@@ -1101,6 +1161,7 @@ module apv_search_tb #(
     reset_cycles    = 0;
     rst_n           = 1'b0;
     abort           = 1'b0;
+    abort_last      = 1'b0;
     hold_jobs       = 1'b1;
     job_valid       = 1'b0;
     job             = '0;
@@ -1183,11 +1244,19 @@ module apv_search_tb #(
     s.noise    = 0;
     run_scenario(s);
 
-    // Full back-pressure mix and an abort in mid-flight
+    // Full back-pressure mix and an abort in mid-flight, with answers held back
     s                 = base_scenario("abort_midway", 32'h0AB0);
     s.store_ready_pct = 40;
+    s.store_wait_pct  = 30;
     s.out_ready_pct   = 30;
     s.abort_at        = 300;
+    run_scenario(s);
+
+    // Answers later than the read latency, in bursts that fill the read queue
+    s                 = base_scenario("store_waits", 32'h0A17);
+    s.store_ready_pct = 90;
+    s.store_wait_pct  = 40;
+    s.rb              = 7'h24;
     run_scenario(s);
 
     // Reset in mid-traffic, then a job in the first cycle after it
@@ -1210,6 +1279,7 @@ module apv_search_tb #(
       s                 = base_scenario($sformatf("random_%0d", n), 32'h5EED0 + n);
       s.max_cand        = 1 + n;
       s.store_ready_pct = 35 + 20 * n;
+      s.store_wait_pct  = 10 * n;
       s.out_ready_pct   = 50;
       s.rank_pct        = 40;
       s.rb              = 7'h20 + 7'(2 * n);
