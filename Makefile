@@ -52,7 +52,7 @@ all: lint sim
 help:
 	@echo "Targets:"
 	@echo "  lint        check, then Verilator -Wall and slang on $(FILELIST)"
-	@echo "  elab        Yosys read_slang of the full-size design, latch, loop and driver checks"
+	@echo "  elab        Yosys read_slang of the full-size design, latch, loop, driver and unit port path checks"
 	@echo "  sim         build the Verilator testbench into $(SIM_DIR)"
 	@echo "  sim-macros  build it with APV_SRAM_MACROS and the macro models into $(MACRO_SIM_DIR)"
 	@echo "  test        model unit tests, unit testbenches and every case through both builds"
@@ -109,11 +109,12 @@ elab:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab: yosys read_slang, top $(TOP), full size"
 	@TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_DIR)/yosys.log -p " \
-	  read_slang -D SYNTHESIS --top $(TOP) -f $(FILELIST); \
+	  read_slang -D SYNTHESIS --best-effort-hierarchy --top $(TOP) -f $(FILELIST); \
 	  hierarchy -check -top $(TOP); \
 	  proc; \
 	  tee -o $(ELAB_DIR)/latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  tcl dv/lint/apv_unit_paths.tcl $(ELAB_DIR); \
 	  flatten; \
 	  check -assert; \
 	  write_rtlil $(ELAB_DIR)/$(TOP).il; \
@@ -132,6 +133,7 @@ elab:
 	  echo "elab: FAILED, nets with no driver:"; head -40 $(ELAB_DIR)/undriven.txt; exit 1; \
 	fi
 	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
+	@echo "elab: no unit output depends on a unit input in the same cycle ($(ELAB_DIR)/unit_paths.txt)"
 
 # Testbench binary
 sim: $(SIM_BIN)

@@ -135,11 +135,13 @@ Frame f is stored in slot f mod 4. It closes when its last record and its last b
 
 If frame k+3 closes first, linking k issues no further search. Claims already applied stand. A track that holds a particle keeps it, and a track that had already been given its final outcome (no candidate left, or three rounds done) is handled by the coast and end pass as usual. Every other track ends in the coast and end pass with END reason late, in slot order among the lost END records, and the EOB has the late bit set. Tracks that end late count in E of the slot rule, because they free their slots too. The update pass then runs to the end, so every frame-(k+1) particle is still reported as TRK or NEW. Which tracks end late depends on cycle timing.
 
-A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit. A track that already coasted in the coast and end pass of that linking ends with its coasted position and age.
+A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Where the walk stops depends on cycle timing, but it reports a particle only when the particle's record was read from the store before the reopen. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit. A track that already coasted in the coast and end pass of that linking ends with its coasted position and age.
 
 The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it. Phase 1 includes the cycle in which round 3 finishes, so a deadline in that cycle sets the late bit although every search has finished, and the batch then has no late END record.
 
 The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 for both, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
+
+The end of a run is kept with the counts of its last frame, so it is found while that frame is in the history. The first four run ends that wait for their stop linkings are also kept by frame number and are found however far linking falls behind. A run end that arrives while four others wait, and whose last frame leaves the history before linking reaches it, is lost. That run then has no stop batch and no END stop records, and the first frame of the next run gets no first-frame pass but is reported by a skipped linking, like the frames before it.
 
 Stop, geometry change and restart
 ---------------------------------

@@ -229,7 +229,6 @@ package apv_pkg;
   // Linking context, stable while one linking runs
   typedef struct packed {
     logic [FRAME_W-1:0]      frame_k;
-    logic [SLOT_W-1:0]       slot_k;
     logic [SLOT_W-1:0]       slot_k1;
     logic [SLOT_W-1:0]       slot_k2;
     logic [DIM_W-1:0]        width;

@@ -68,9 +68,14 @@ module apv_tracks_batch
   logic       [           COUNT_W-1:0] history_count_r  [HISTORY];
   logic       [          DETECT_W-1:0] history_drops_r  [HISTORY];
   logic       [           HISTORY-1:0] history_valid_r;
+  logic       [           HISTORY-1:0] history_last_r;
   logic       [         HISTORY_W-1:0] close_entry;
   logic       [         HISTORY_W-1:0] stop_entry;
+  logic                                run_end_mark;
   logic                                run_end_push;
+  logic                                run_end_pop;
+  logic                                run_end_head_k;
+  logic                                run_end_head_k1;
   logic                                run_end_full;
   logic                                run_end_empty;
   logic       [           FRAME_W-1:0] run_end_frame;
@@ -138,12 +143,30 @@ module apv_tracks_batch
   assign o_known_k1 = history_valid_r[entry_k1] && !distance[FRAME_W-1] && (distance != '0) &&
       (distance <= FRAME_W'(HISTORY));
 
-  // Queue the last frame of every run until its stop linking ends. The frame number is kept
-  // whole, because a stalled linking can fall further behind than the count history reaches and
-  // must still find the end of the run. A run end that finds the queue full is not kept, and
-  // that run then closes without its stop batch. It takes more than RUN_ENDS runs ending behind
-  // one stalled linking.
-  assign run_end_push = i_stop_valid && !i_stop_empty && !run_end_full;
+  // Mark the last frame of a run in its history entry, so that every run end is kept as long as
+  // the counts of its frame. A close in the same cycle clears the entry's old mark first.
+  assign run_end_mark = i_stop_valid && !i_stop_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_last_r <= '0;
+    end else begin
+      if (i_close_seen) begin
+        history_last_r[close_entry] <= 1'b0;
+      end
+      if (run_end_mark) begin
+        history_last_r[stop_entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Also queue the first RUN_ENDS run ends by whole frame number, because a stalled linking can
+  // fall further behind than the history reaches and must still find the end of its run. A run
+  // end that finds the queue full lives in the history alone.
+  assign run_end_push = run_end_mark && !run_end_full;
+  assign run_end_head_k = !run_end_empty && (run_end_frame == i_frame_k);
+  assign run_end_head_k1 = !run_end_empty && (run_end_frame == frame_k1);
+  assign run_end_pop = i_stop_linked && run_end_head_k;
 
   apv_fifo #(
       .WIDTH(FRAME_W),
@@ -154,15 +177,15 @@ module apv_tracks_batch
       .i_push (run_end_push),
       .i_data (i_stop_frame),
       .o_full (run_end_full),
-      .i_pop  (i_stop_linked),
+      .i_pop  (run_end_pop),
       .o_data (run_end_frame),
       .o_empty(run_end_empty),
       .o_count(run_end_count)
   );
 
   // Frames after the last frame of a run are empty
-  assign o_last_k = !run_end_empty && (run_end_frame == i_frame_k);
-  assign o_last_k1 = !run_end_empty && (run_end_frame == frame_k1);
+  assign o_last_k = run_end_head_k || (history_last_r[entry_k] && o_known_k);
+  assign o_last_k1 = run_end_head_k1 || (history_last_r[entry_k1] && o_known_k1);
   assign o_count_k = history_count_r[entry_k];
   assign o_drops_k = history_drops_r[entry_k];
   assign o_count_k1 = history_count_r[entry_k1];
@@ -319,6 +342,11 @@ module apv_tracks_batch
   a_run_end_linked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_linked |-> o_last_k)
   else $error("apv_tracks_batch stop linking of a frame that ended no run");
+
+  a_run_end_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stop_linked && !run_end_empty |-> run_end_frame - i_frame_k < FRAME_W'(1 << (FRAME_W - 1)))
+  else $error("apv_tracks_batch run end queue holds a frame already linked");
 
   a_stop_after_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

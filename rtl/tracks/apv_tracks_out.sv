@@ -25,9 +25,11 @@ module apv_tracks_out
   logic                    fifo_pop;
   rec_t                    fifo_head;
   logic [FIFO_COUNT_W-1:0] fifo_count;
-  logic                    beat_r;
-  logic                    beat_nxt;
-  logic                    take;
+  logic                    half_r;
+  logic                    load;
+  logic                    beat_valid_r;
+  logic [            63:0] beat_data_r;
+  logic                    beat_last_r;
 
   // Hold whole records, two beats per entry
   apv_fifo #(
@@ -45,23 +47,37 @@ module apv_tracks_out
       .o_count(fifo_count)
   );
 
-  // Gate valid with reset so that no beat is offered in reset
-  assign o_rec_tvalid = i_rst_n && !fifo_empty;
-  assign o_rec_tdata = beat_r ? fifo_head[63:0] : fifo_head[127:64];
-  assign o_rec_tlast = beat_r;
-  assign take = o_rec_tvalid && i_rec_tready;
-  assign fifo_pop = take && beat_r;
-  assign beat_nxt = take ? !beat_r : beat_r;
+  // Refill the beat register whenever it is empty or its beat leaves
+  assign load = !fifo_empty && (!beat_valid_r || i_rec_tready);
+  assign fifo_pop = load && half_r;
 
-  // Track the beat inside the head record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_r <= 1'b0;
+      beat_valid_r <= 1'b0;
+      half_r <= 1'b0;
     end else begin
-      beat_r <= beat_nxt;
+      if (load) begin
+        beat_valid_r <= 1'b1;
+        half_r <= !half_r;
+      end else if (i_rec_tready) begin
+        beat_valid_r <= 1'b0;
+      end
     end
   end
 
+  // Take the upper half of the head record first
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      beat_data_r <= half_r ? fifo_head[63:0] : fifo_head[127:64];
+      beat_last_r <= half_r;
+    end
+  end
+
+  assign o_rec_tvalid = beat_valid_r;
+  assign o_rec_tdata = beat_data_r;
+  assign o_rec_tlast = beat_last_r;
+
+  // The beat register holds part of a record that has left the count, so the margin still holds
   assign o_room = fifo_count <= FIFO_COUNT_W'(RECORDS - MARGIN);
 
 `ifndef SYNTHESIS
@@ -77,6 +93,15 @@ module apv_tracks_out
       o_rec_tlast
   ))
   else $error("apv_tracks_out record beat changed under back-pressure");
+
+  a_full_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_tvalid && i_rec_tready && !fifo_empty |=> o_rec_tvalid)
+  else $error("apv_tracks_out bubble between beats with records waiting");
+
+  a_no_beat_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rec_tvalid)
+  else $error("apv_tracks_out record beat offered after a reset edge");
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= FIFO_COUNT_W'(RECORDS))

@@ -295,7 +295,6 @@ module apv_tracks_seq
           walk_slot_nxt = slot_k;
           ctx_nxt = '0;
           ctx_nxt.frame_k = next_k_r - 1'b1;
-          ctx_nxt.slot_k = slot_k - 1'b1;
           ctx_nxt.slot_k1 = slot_k;
           ctx_nxt.slot_k2 = slot_k1;
           ctx_nxt.width = i_desc[slot_k].width;
@@ -319,7 +318,6 @@ module apv_tracks_seq
           frame_nxt = frame_k1;
           walk_slot_nxt = slot_k1;
           ctx_nxt.frame_k = next_k_r;
-          ctx_nxt.slot_k = slot_k;
           ctx_nxt.slot_k1 = slot_k1;
           ctx_nxt.slot_k2 = slot_k2;
           ctx_nxt.width = i_desc[slot_geom].width;
@@ -665,6 +663,16 @@ module apv_tracks_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skipped_r && (state_r != SEQ_IDLE) |-> !walk_r && !claims_r)
   else $error("apv_tracks_seq skipped linking reads the store");
+
+  a_reopen_cuts_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_WALK) && reopened |-> o_walk_stop ##1 late_r && cut_r)
+  else $error("apv_tracks_seq reopened slot did not cut the walk");
+
+  a_reopen_stops_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_FIRST) && reopened |-> o_walk_stop ##1 late_r)
+  else $error("apv_tracks_seq reopened slot did not stop the first-frame pass");
 
   // The count history and the deadline both assume that frames close in number order
   a_close_in_order :

@@ -76,6 +76,9 @@ module apv_tracks_walk
   logic      [         CHAIN_W:0] used_r;
   logic      [         CHAIN_W:0] used_nxt;
   logic      [  HEAD_COUNT_W-1:0] heads_out_r;
+  logic                           req_valid_r;
+  ps_req_t                        req_r;
+  ps_req_t                        req_nxt;
 
   logic                           stopping;
   logic                           bins_left;
@@ -90,8 +93,8 @@ module apv_tracks_walk
   logic                           grant_rec;
   logic      [       CHAIN_W-1:0] grant_chain;
   logic                           grant_head;
-  logic                           accept_rec;
-  logic                           accept_head;
+  logic                           room;
+  logic                           load;
   logic                           open_chain;
   logic                           retire;
 
@@ -116,7 +119,9 @@ module apv_tracks_walk
   logic      [  PART_COUNT_W-1:0] part_count     [CHAINS];
   particle_t                      part_out       [CHAINS];
 
-  // Stop for good once the walked slot is reopened, and drop the answers still in flight
+  // Stop for good once the walked slot is reopened, and drop the answers still in flight. A
+  // request already in the output register is still offered, because the store answers a read of
+  // a reopened slot blank, and that answer is dropped like any other after the stop.
   assign stopping = stopped_r || i_stop;
   assign bins_across = BINX_W'((i_width + 11'd15) >> 4);
   assign bins_down = (BINY_W + 1)'((i_height + 11'd15) >> 4);
@@ -131,6 +136,9 @@ module apv_tracks_walk
   assign rsp_rec = rsp_live && flight_out.rec;
   assign list_continues = rsp_rec && (i_ps_rsp.rec.next < flight_out.list.index);
 
+  // Load the request register when it is empty or its request leaves
+  assign room = !req_valid_r || i_ps_req_ready;
+
   // Read for the oldest chain that has a record to read and room for it
   always_comb begin
     grant_rec   = 1'b0;
@@ -140,7 +148,7 @@ module apv_tracks_walk
       want_rec[i] = (chain_r[i] == CHAIN_ISSUE) && part_credit[i];
     end
     for (int i = CHAINS - 1; i >= 0; i--) begin
-      if (want_rec[CHAIN_W'(oldest_r+CHAIN_W'(i))] && flight_room && !stopping) begin
+      if (want_rec[CHAIN_W'(oldest_r+CHAIN_W'(i))] && flight_room && room && !stopping) begin
         grant_rec   = 1'b1;
         grant_chain = CHAIN_W'(oldest_r + CHAIN_W'(i));
       end
@@ -148,23 +156,40 @@ module apv_tracks_walk
   end
 
   // Bin heads take the port when no record read wants it
-  assign grant_head = bins_left && head_credit && flight_room && !grant_rec && !stopping;
+  assign grant_head = bins_left && head_credit && flight_room && room && !grant_rec && !stopping;
+  assign load = grant_rec || grant_head;
 
   always_comb begin
-    o_ps_req_valid = grant_rec || grant_head;
-    o_ps_req.op = PS_HEAD;
-    o_ps_req.slot = i_slot;
-    o_ps_req.addr = {bin_y_r[BINY_W-1:0], bin_x_r};
+    req_nxt.op   = PS_HEAD;
+    req_nxt.slot = i_slot;
+    req_nxt.addr = {bin_y_r[BINY_W-1:0], bin_x_r};
     if (grant_rec) begin
-      o_ps_req.op   = PS_REC;
-      o_ps_req.addr = chain_list_r[grant_chain].index;
+      req_nxt.op   = PS_REC;
+      req_nxt.addr = chain_list_r[grant_chain].index;
     end
   end
 
-  assign accept_rec  = grant_rec && i_ps_req_ready;
-  assign accept_head = grant_head && i_ps_req_ready;
+  // Offer the store request from flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else if (load) begin
+      req_valid_r <= 1'b1;
+    end else if (i_ps_req_ready) begin
+      req_valid_r <= 1'b0;
+    end
+  end
 
-  // Note what each accepted read returns
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      req_r <= req_nxt;
+    end
+  end
+
+  assign o_ps_req_valid = req_valid_r;
+  assign o_ps_req = req_r;
+
+  // Note what each read returns as it is loaded
   always_comb begin
     flight_in.rec   = grant_rec;
     flight_in.chain = grant_chain;
@@ -182,7 +207,7 @@ module apv_tracks_walk
   ) u_flights (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (accept_rec || accept_head),
+      .i_push (load),
       .i_data (flight_in),
       .o_full (flight_full),
       .i_pop  (i_ps_rsp_valid),
@@ -202,7 +227,7 @@ module apv_tracks_walk
     newest_nxt = newest_r;
     used_nxt = used_r;
 
-    if (accept_rec) begin
+    if (grant_rec) begin
       chain_nxt[grant_chain] = CHAIN_WAIT;
     end
     if (rsp_rec) begin
@@ -240,7 +265,7 @@ module apv_tracks_walk
       active_nxt = 1'b1;
       bin_x_nxt  = '0;
       bin_y_nxt  = '0;
-    end else if (accept_head) begin
+    end else if (grant_head) begin
       if (bin_x_r == bins_across - 1'b1) begin
         bin_x_nxt = '0;
         bin_y_nxt = bin_y_r + 1'b1;
@@ -277,7 +302,7 @@ module apv_tracks_walk
       end else if (i_stop) begin
         stopped_r <= 1'b1;
       end
-      heads_out_r <= heads_out_r + HEAD_COUNT_W'(accept_head) -
+      heads_out_r <= heads_out_r + HEAD_COUNT_W'(grant_head) -
           HEAD_COUNT_W'(i_ps_rsp_valid && !flight_out.rec);
     end
   end
@@ -337,7 +362,9 @@ module apv_tracks_walk
     );
   end
 
-  assign o_part_valid = !part_empty[oldest_r] && !stopping;
+  // Hand on particles until the stop is registered. A particle queued before the reopen came from
+  // a read of the closed slot, so taking one more in the cycle of the reopen is safe.
+  assign o_part_valid = !part_empty[oldest_r] && !stopped_r;
   assign o_part = part_out[oldest_r];
   assign o_busy = active_r || i_start || !flight_empty || !(&part_empty);
 
@@ -347,9 +374,19 @@ module apv_tracks_walk
   else $error("apv_tracks_walk store answer without a read");
 
   a_flight_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (accept_rec || accept_head) |-> !flight_full || i_ps_rsp_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !flight_full || i_ps_rsp_valid)
   else $error("apv_tracks_walk too many reads in flight");
+
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ps_req_valid && !i_ps_req_ready |=> o_ps_req_valid && $stable(
+      o_ps_req
+  ))
+  else $error("apv_tracks_walk store request withdrawn or changed before it was taken");
+
+  a_req_noted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ps_req_valid |-> !flight_empty)
+  else $error("apv_tracks_walk store request without a flight entry");
 
   a_head_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> !head_full)
@@ -371,14 +408,19 @@ module apv_tracks_walk
 
   a_part_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_part_valid && !i_part_pop |=> stopping || (o_part_valid && $stable(
+      o_part_valid && !i_part_pop |=> stopped_r || (o_part_valid && $stable(
       o_part
   )))
   else $error("apv_tracks_walk particle withdrawn or changed before it was taken");
 
   a_no_read_after_stop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ps_req_valid |-> !stopping)
-  else $error("apv_tracks_walk store read after the slot was reopened");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !stopping)
+  else $error("apv_tracks_walk store read loaded after the slot was reopened");
+
+  a_cut_answer_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ps_rsp_valid && stopping |-> !head_push && (part_push == '0))
+  else $error("apv_tracks_walk answer used after the slot was reopened");
 `endif
 
 endmodule

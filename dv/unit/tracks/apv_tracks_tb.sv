@@ -105,6 +105,8 @@ module apv_tracks_tb
   bit          deadline_mode;
   int          host_ready_pct;
   int          store_ready_pct;
+  int          store_wait_pct;
+  int unsigned wait_state;
   int          particles;
   int          nframes;
   int          close_period;
@@ -1036,6 +1038,8 @@ module apv_tracks_tb
     int frame;
     int addr;
     int due;
+    int slot;
+    bit blank;
   } store_read_t;
 
   int          slot_frame           [ SLOTS];
@@ -1048,6 +1052,12 @@ module apv_tracks_tb
   int          empty_stop_timer = 0;
   int          stops_sent = 0;
   int          empty_stops_sent = 0;
+  bit          req_held = 0;
+  ps_req_t     req_last;
+  bit          slot_was_closed      [ SLOTS];
+  int          blank_reads = 0;
+  int          reopened_reads = 0;
+  int          reset_edges = 0;
 
   // Answer from the frame the slot held when the read was accepted
   function automatic ps_rsp_t store_read(int op, int f, int addr);
@@ -1094,6 +1104,8 @@ module apv_tracks_tb
       stop_frame   <= '0;
       stop_empty   <= 1'b0;
       store_flight.delete();
+      req_held = 0;
+      for (int s = 0; s < SLOTS; s++) slot_was_closed[s] = 0;
       stop_waiting = -1;
       empty_stop_timer = (stop_mode != 0) ? rand_range(1, 20) : 0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -1110,18 +1122,37 @@ module apv_tracks_tb
       cycle++;
 
       // Answer each read PS_READ_LATENCY cycles after acceptance, in order
+      // Blank every read whose slot is reopened before its answer, which is more than the
+      // store does, so that any answer used after a reopen shows in the records
+      foreach (store_flight[i]) begin
+        if (desc[store_flight[i].slot].state != SLOT_CLOSED) store_flight[i].blank = 1;
+      end
       ps_rsp_valid <= 1'b0;
       if (store_flight.size() > 0 && store_flight[0].due <= cycle + 1) begin
         store_read_t r;
         r = store_flight.pop_front();
         ps_rsp_valid <= 1'b1;
-        ps_rsp <= store_read(r.op, r.frame, r.addr);
+        if (r.blank) begin
+          ps_rsp <= '0;
+          blank_reads++;
+        end else begin
+          ps_rsp <= store_read(r.op, r.frame, r.addr);
+        end
       end
+
+      // Check the request handshake, and that no new read follows a reopen of its slot
+      if (req_held && (!ps_req_valid || ps_req !== req_last)) begin
+        fail("store request withdrawn or changed before it was taken");
+      end
+      if (ps_req_valid && !req_held && !slot_was_closed[ps_req.slot]) begin
+        fail($sformatf("store read of slot %0d issued after the slot was reopened", ps_req.slot));
+      end
+      req_held = ps_req_valid && !ps_req_ready;
+      req_last = ps_req;
+      for (int s = 0; s < SLOTS; s++) slot_was_closed[s] = desc[s].state == SLOT_CLOSED;
+
       if (ps_req_valid && ps_req_ready) begin
         store_read_t r;
-        if (desc[ps_req.slot].state != SLOT_CLOSED) begin
-          fail($sformatf("store read of slot %0d that is not closed", ps_req.slot));
-        end
         if (ctx.empty_k1 && ps_req.slot == ctx.slot_k1) begin
           fail($sformatf("store read of slot %0d, which holds no frame of this run", ps_req.slot));
         end
@@ -1129,6 +1160,16 @@ module apv_tracks_tb
         r.frame = slot_frame[ps_req.slot];
         r.addr = int'(ps_req.addr);
         r.due = cycle + int'(PS_READ_LATENCY);
+
+        // Hold some answers back, as the store does when reads meet on one RAM. A separate
+        // generator keeps the other draws of a seed unchanged.
+        wait_state = wait_state ^ (wait_state << 13);
+        wait_state = wait_state ^ (wait_state >> 17);
+        wait_state = wait_state ^ (wait_state << 5);
+        if (int'(wait_state % 100) < store_wait_pct) r.due += 1 + int'((wait_state >> 8) % 8);
+        r.slot = int'(ps_req.slot);
+        r.blank = desc[ps_req.slot].state != SLOT_CLOSED;
+        reopened_reads += int'(r.blank);
         store_flight.push_back(r);
       end
       ps_req_ready <= chance(store_ready_pct);
@@ -1563,12 +1604,18 @@ module apv_tracks_tb
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
+      if (reset_edges > 0 && (rec_tvalid || ps_req_valid)) begin
+        fail($sformatf("port active in reset: rec_tvalid %0d ps_req_valid %0d", rec_tvalid,
+                       ps_req_valid));
+      end
+      reset_edges++;
       rec_tready <= 1'b0;
       prev_valid = 0;
       have_first = 0;
       run_cycles = 0;
     end else begin
       int state;
+      reset_edges = 0;
 
       // Beats must hold under back-pressure
       if (prev_valid && !rec_tvalid) fail("record valid dropped before it was taken");
@@ -1686,6 +1733,9 @@ module apv_tracks_tb
     rng_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101 + 17);
     host_ready_pct = deadline_mode ? rand_range(5, 60) : rand_range(30, 100);
     store_ready_pct = rand_range(50, 100);
+    if (!$value$plusargs("store_wait=%d", store_wait_pct)) store_wait_pct = 0;
+    wait_state = 32'h9E37_79B9 ^ 32'(seed);
+    if (store_wait_pct > 0) $display("store answers held back on %0d%% of reads", store_wait_pct);
     if (!$value$plusargs("particles=%d", particles)) particles = rand_range(20, MAXP - 6);
     if (!$value$plusargs("frames=%d", nframes)) nframes = 18;
     if (nframes > NF) nframes = NF;
@@ -1838,9 +1888,9 @@ module apv_tracks_tb
         got_batches, first_batches, n_trk, n_new, n_end, n_late, n_eob_late, m_table_drops,
         forced_seen, cycle);
     $display(
-        "searches: %0d established, %0d one-point; late batches matched: %0d cut in the rounds (%0d after the first search), %0d first-frame and %0d linking walks cut, %0d given up",
+        "searches: %0d established, %0d one-point; late batches matched: %0d cut in the rounds (%0d after the first search), %0d first-frame and %0d linking walks cut, %0d given up, %0d blank store answers (%0d read after the reopen)",
         jobs_established, jobs_one_point, late_cuts, late_mid_round, walk_cuts, linking_walk_cuts,
-        given_up);
+        given_up, blank_reads, reopened_reads);
     if (errors == 0) $display("PASS apv_tracks_tb seed %0d", seed);
     else $display("FAIL apv_tracks_tb seed %0d, %0d errors", seed, errors);
     $finish;
