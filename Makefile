@@ -31,14 +31,18 @@ MACRO_BUILD := $(BUILD)/macros
 MACRO_SIM_DIR := $(MACRO_BUILD)/sim
 MACRO_SIM_BIN := $(MACRO_SIM_DIR)/V$(TB_TOP)
 
+# Verilator binaries, compiled on the job slots of the calling make
+include dv/verilator.mk
+
 VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module $(TOP) dv/lint/verilator.vlt
 SLANG_FLAGS := -q --top $(TOP) --error-limit=0 -f dv/lint/slang.f -Werror
-SIM_FLAGS := --binary --timing --assert \
+SIM_FLAGS := $(VERILATOR_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--top-module $(TB_TOP) -Idv/tb \
-	--build-jobs $(JOBS) -Mdir $(SIM_DIR) -o V$(TB_TOP) \
+	-Mdir $(SIM_DIR) -o V$(TB_TOP) \
 	$(if $(TRACE),--trace-fst --trace-structs)
+CASE_INPUTS := $(BUILD)/case_inputs
 
 # Unit testbenches hook in through dv/unit/<unit>/unit.mk, each defining unit-<unit>
 UNIT_MAKEFILES := $(sort $(wildcard dv/unit/*/unit.mk))
@@ -72,6 +76,7 @@ help:
 	@echo "  gls-routed  unit testbench on one routed block, BLOCK=<unit> PNR_BUILD=<folder>, outside CI"
 	@echo "  soak        random scenes against the model, SOAK_SEEDS=<n> SOAK_SEED=<name>, outside CI"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
+	@echo "  KEEP_OBJECTS=1 keeps the object files of Verilator builds"
 
 # File list
 check:
@@ -142,6 +147,7 @@ $(SIM_BIN): $(FILELIST) $(RTL_FILES) $(TB_FILES) $(TB_CLASSES) Makefile
 	@mkdir -p $(SIM_DIR)
 	@echo "sim: verilator build of $(TB_TOP)"
 	$(VERILATOR) $(SIM_FLAGS) -f $(FILELIST) $(TB_FILES)
+	+$(call build_model,$(SIM_DIR),$(TB_TOP))
 
 sim-macros: $(MACRO_SIM_BIN)
 
@@ -151,17 +157,10 @@ $(MACRO_SIM_BIN): $(FILELIST) $(RTL_FILES) $(SRAM_MODELS) $(TB_FILES) $(TB_CLASS
 	@echo "sim-macros: verilator build of $(TB_TOP) on the SRAM macro models"
 	$(VERILATOR) $(filter-out -Mdir $(SIM_DIR),$(SIM_FLAGS)) -Mdir $(MACRO_SIM_DIR) \
 	  -DAPV_SRAM_MACROS $(SRAM_MODELS) -f $(FILELIST) $(TB_FILES)
+	+$(call build_model,$(MACRO_SIM_DIR),$(TB_TOP))
 
-# Tests
-test: sim sim-macros
-	@status=0; \
-	$(MAKE) --no-print-directory model-test || status=1; \
-	$(MAKE) --no-print-directory unit-tests || status=1; \
-	echo "test: cases on the behavioural RAM models"; \
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) || status=1; \
-	echo "test: cases on the SRAM macro models"; \
-	$(PYTHON) dv/run_tests.py --build $(MACRO_BUILD) --jobs $(JOBS) || status=1; \
-	exit $$status
+# Tests, as separate targets so that make -j runs them side by side
+test: model-test unit-tests cases cases-macros
 
 model-test:
 	@echo "model-test: pytest dv/model"
@@ -170,14 +169,19 @@ model-test:
 # Units run in parallel, and each unit's output is printed whole when it ends
 unit-tests:
 	@echo "unit-tests: $(UNIT_TESTS)"
-	@$(MAKE) --no-print-directory -k -j $(JOBS) --output-sync=target $(UNIT_TESTS) \
+	+@$(MODEL_MAKE) -k --output-sync=target $(UNIT_TESTS) \
 	  && echo "unit-tests: all passed" || { echo "unit-tests: FAILED"; exit 1; }
 
+# Both builds take the scenes and expected records from one folder of case inputs
 cases: sim
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) $(CASES)
+	@echo "cases: behavioural RAM models"
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --inputs $(CASE_INPUTS) --label cases \
+	  --jobs $(JOBS) $(CASES)
 
 cases-macros: sim-macros
-	$(PYTHON) dv/run_tests.py --build $(MACRO_BUILD) --jobs $(JOBS) $(CASES)
+	@echo "cases-macros: SRAM macro models"
+	$(PYTHON) dv/run_tests.py --build $(MACRO_BUILD) --inputs $(CASE_INPUTS) --label cases-macros \
+	  --jobs $(JOBS) $(CASES)
 
 clean:
 	rm -rf $(BUILD)

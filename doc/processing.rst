@@ -88,7 +88,7 @@ The particles of frame f are indexed 0, 1, 2 and on in the order they are stored
 
 The walk order of a frame is bin rows from top to bottom, bins from left to right, and inside a bin from the highest particle index to the lowest.
 
-The store has one read port for each search lane and frame and one for ``apv_tracks``, and each port takes one read of a bin head or a record a cycle. The ready of a port comes from a register. It is low in the first cycle after reset, and it drops while the port has one read waiting for its RAM and a second read accepted behind it. The answers of a port come in the order of its reads, each flagged for one cycle. A read that meets no other port on its RAM (the head array of its slot, or one of the four record banks chosen by the two low index bits) is answered ``PS_READ_LATENCY`` (4) cycles after it is accepted. Ports that meet on a RAM take turns, and a read waits at most four cycles for its turn. Its answer therefore comes at most four cycles after the later of two cycles, ``PS_READ_LATENCY`` cycles after its acceptance and the cycle after the answer of the read before it on its port. A port never has more than five reads unanswered. A read of a slot that is filling when it is accepted or when it reaches its RAM is answered with zeros, and so is a head read outside the slot's geometry.
+The store has one read port for each search lane and frame and one for ``apv_tracks``, and each port takes one read of a bin head or a record a cycle. The ready of a port comes from a register. It is low from the first edge of reset to the end of the first cycle after reset, and it drops while the port has one read waiting for its RAM and a second read accepted behind it. The answers of a port come in the order of its reads, each flagged for one cycle. A read that meets no other port on its RAM (the head array of its slot, or one of the four record banks chosen by the two low index bits) is answered ``PS_READ_LATENCY`` (4) cycles after it is accepted. Ports that meet on a RAM take turns, and a read waits at most four cycles for its turn. Its answer therefore comes at most four cycles after the later of two cycles, ``PS_READ_LATENCY`` cycles after its acceptance and the cycle after the answer of the read before it on its port. A port never has more than five reads unanswered. A read of a slot that is filling when it is accepted or when it reaches its RAM is answered with zeros, and so is a head read outside the slot's geometry.
 
 Radii
 -----

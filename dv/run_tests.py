@@ -3,6 +3,9 @@
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
+import hashlib
 import json
 import operator
 import os
@@ -20,10 +23,16 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import apv_records as rec  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv"))
+
+from job_slots import JobSlots  # noqa: E402
+
 CASES_DIR = ROOT / "dv" / "tests" / "cases"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 SCENE = ROOT / "dv" / "scene" / "apv_scene.py"
 MODEL = ROOT / "dv" / "model" / "apv_model.py"
+GENERATORS = sorted([*(ROOT / "dv" / "scene").glob("*.py"), *(ROOT / "dv" / "model").glob("*.py"),
+                     Path(__file__).resolve()])
 STAT_CLEAR = 0x28
 STAT_REGISTERS = (
     (0x40, "STAT_FRAMES"),
@@ -246,39 +255,61 @@ def check_expectations(case_file, records_path):
     return None
 
 
-def run_case(name, build, sim, timeout):
-    start = time.monotonic()
-    case_dir = build / "cases" / name
+def input_key(case_file):
+    """Digest of a case file and of every script that turns it into inputs."""
+    digest = hashlib.sha256(case_file.read_bytes())
+    for path in GENERATORS:
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def prepare_case(name, case_dir, timeout, slots=None):
+    """Write the scene, the expected records and the counter expectations of a case.
+
+    The builds share one set of inputs. A folder is used again only while its key matches the
+    case file and the scripts, and a lock keeps two runners from writing it at once. A runner
+    waits for the lock without a job slot and takes one only to write the inputs.
+    """
+    case_file = CASES_DIR / f"{name}.yaml"
+    key = input_key(case_file)
+    stamp = case_dir / "inputs.key"
+    case_dir.parent.mkdir(parents=True, exist_ok=True)
+    with open(case_dir.parent / f".{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.exists() and stamp.read_text() == key:
+            return None
+        with slots.held() if slots else contextlib.nullcontext():
+            return write_inputs(case_dir, case_file, key, timeout)
+
+
+def write_inputs(case_dir, case_file, key, timeout):
+    """Generate the inputs of one case, and mark them with their key once they are complete."""
     shutil.rmtree(case_dir, ignore_errors=True)
     case_dir.mkdir(parents=True)
 
-    def outcome(passed, reason):
-        return name, passed, reason, time.monotonic() - start
-
     # Generate the scene and the expected records
     steps = (
-        ("scene", [sys.executable, SCENE, "--case", CASES_DIR / f"{name}.yaml", "--out", case_dir]),
+        ("scene", [sys.executable, SCENE, "--case", case_file, "--out", case_dir]),
         ("model", [sys.executable, MODEL, "--case-dir", case_dir]),
     )
     for step, command in steps:
         log = case_dir / f"{step}.log"
         error = run_step(command, log, timeout, ROOT)
         if error:
-            detail = "; ".join(last_lines(log, 3))
-            return outcome(False, f"{step} {error}: {detail}")
+            return f"{step} {error}: {'; '.join(last_lines(log, 3))}"
 
     # Expect a fresh start after a reset in mid-traffic
     try:
         knobs = read_knobs(case_dir)
     except ValueError as error:
-        return outcome(False, str(error))
+        return str(error)
     model_dir = case_dir
     if "reset_beat" in knobs:
         model_dir = write_reset_case(case_dir, knobs["reset_beat"])
         log = case_dir / "model_after_reset.log"
         error = run_step([sys.executable, MODEL, "--case-dir", model_dir], log, timeout, ROOT)
         if error:
-            return outcome(False, f"model after reset {error}: {'; '.join(last_lines(log, 3))}")
+            return f"model after reset {error}: {'; '.join(last_lines(log, 3))}"
         shutil.copy(model_dir / "expected.txt", case_dir / "expected_after_reset.txt")
         write_peaks(model_dir, case_dir / "peaks_after_reset.txt")
     try:
@@ -286,7 +317,28 @@ def run_case(name, build, sim, timeout):
         write_stat_expectations(model_dir, case_dir, knobs.get("compare") == "accounting",
                                 knobs.get("check_peaks", 1) == 0)
     except (KeyError, ValueError, IndexError) as error:
-        return outcome(False, f"model.json has no usable counts: {error!r}")
+        return f"model.json has no usable counts: {error!r}"
+    (case_dir / "inputs.key").write_text(key)
+    return None
+
+
+def run_case(name, build, sim, timeout, inputs=None, slots=None):
+    start = time.monotonic()
+    input_dir = (inputs or build / "cases") / name
+    case_dir = build / "cases" / name
+
+    def outcome(passed, reason):
+        return name, passed, reason, time.monotonic() - start
+
+    # Prepare the inputs, or take them from a run on another build
+    error = prepare_case(name, input_dir, timeout, slots)
+    if error:
+        return outcome(False, error)
+    case_dir.mkdir(parents=True, exist_ok=True)
+    for output in ("actual.txt", "sim.log", "coverage.dat"):
+        (case_dir / output).unlink(missing_ok=True)
+    knobs = read_knobs(input_dir)
+    model_dir = input_dir / "after_reset" if "reset_beat" in knobs else input_dir
 
     # Check that the scene produces the records it was written for
     exact = knobs.get("compare", "exact") == "exact"
@@ -302,12 +354,13 @@ def run_case(name, build, sim, timeout):
     # Simulate with the knobs of the scene
     if not sim.exists():
         return outcome(False, f"testbench binary {sim} not built")
-    command = [sim, f"+case_dir={case_dir}", f"+case={name}",
+    command = [sim, f"+case_dir={input_dir}", f"+case={name}",
                *(f"+{knob}={value}" for knob, value in knobs.items()),
                "+verilator+rand+reset+2", f"+verilator+seed+{max(knobs.get('seed', 1), 1)}",
                f"+dump_records={case_dir / 'actual.txt'}"]
     log = case_dir / "sim.log"
-    error = run_step(command, log, timeout, case_dir)
+    with slots.held() if slots else contextlib.nullcontext():
+        error = run_step(command, log, timeout, case_dir)
     lines = last_lines(log, 200)
     if not error and any(line.startswith(f"PASS {name}") for line in lines):
         if exact:
@@ -326,12 +379,28 @@ def run_case(name, build, sim, timeout):
     return outcome(False, error or "no PASS line from the testbench")
 
 
+def expected_cycles(name):
+    """Rough length of a case from its geometry, frames and blanking, to start long cases first."""
+    try:
+        case = yaml.safe_load((CASES_DIR / f"{name}.yaml").read_text())
+        registers = case.get("registers") or {}
+        knobs = case.get("tb") or {}
+        frames = (case.get("scene") or {}).get("frames", 1)
+        line = registers.get("width", 1280) / 4 + knobs.get("hblank", 0)
+        return frames * (line * registers.get("height", 1024) + knobs.get("vblank", 0))
+    except (OSError, AttributeError, TypeError, yaml.YAMLError):
+        return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("names", nargs="*", help="cases to run, all by default")
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per step")
+    parser.add_argument("--inputs", help="folder of case inputs shared with other builds, "
+                        "<build>/cases by default")
+    parser.add_argument("--label", default="", help="prefix of the progress lines")
     args = parser.parse_args()
 
     build = Path(args.build)
@@ -341,24 +410,30 @@ def main():
     summary = build / "run_tests.summary"
     summary.unlink(missing_ok=True)
     sim = build / "sim" / "Vapv_tb"
+    inputs = Path(args.inputs).resolve() if args.inputs else None
     known = load_known_failures()
+    label = f"{args.label}: " if args.label else ""
 
     available = sorted(path.stem for path in CASES_DIR.glob("*.yaml"))
     names = args.names or available
     unknown = [name for name in names if name not in available]
-    names = [name for name in names if name in available]
+    names = sorted((name for name in names if name in available), key=expected_cycles, reverse=True)
     for name in unknown:
-        print(f"FAIL {name}: no case file {name}.yaml in {CASES_DIR.relative_to(ROOT)}", flush=True)
+        print(f"{label}FAIL {name}: no case file {name}.yaml in {CASES_DIR.relative_to(ROOT)}", flush=True)
 
-    print(f"running {len(names)} cases on {args.jobs} jobs, logs in {build / 'cases'}", flush=True)
+    slots = JobSlots()
+    sharing = ", sharing make's job slots" if slots.shared else ""
+    print(f"{label}running {len(names)} cases, longest first, on {args.jobs} jobs{sharing}, "
+          f"logs in {build / 'cases'}", flush=True)
     passed = 0
     failed = len(unknown)
     expected_failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = [pool.submit(run_case, name, build, sim, args.timeout) for name in names]
+        futures = [pool.submit(run_case, name, build, sim, args.timeout, inputs, slots)
+                   for name in names]
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             name, ok, reason, seconds = future.result()
-            progress = f"[{done}/{len(names)}]"
+            progress = f"{label}[{done}/{len(names)}]"
             if ok:
                 passed += 1
                 note = "  (listed as a known failure, remove it)" if name in known else ""
@@ -371,9 +446,9 @@ def main():
                 print(f"{progress} FAIL {name}: {reason} ({seconds:.1f} s)", flush=True)
 
     for name in sorted(expected_failures):
-        print(f"known failure {name}: {known[name]}")
+        print(f"{label}known failure {name}: {known[name]}")
     closing = f"{passed} passed, {failed} failed"
-    print(closing, flush=True)
+    print(label + closing, flush=True)
     summary.write_text(closing + "\n")
     if failed or passed + len(expected_failures) == 0:
         sys.exit(1)

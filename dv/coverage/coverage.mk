@@ -23,13 +23,15 @@ $(COV_SIM): $(FILELIST) $(RTL_FILES) $(TB_FILES) $(TB_CLASSES) $(COV_FILES) dv/c
 	@cp -r dv/tb dv/coverage $(COV_SRC)/dv/
 	@echo "coverage: verilator build of $(TB_TOP) with line, branch and user coverage"
 	cd $(COV_SRC) && $(VERILATOR) $(COV_FLAGS) -f $(FILELIST) $(TB_FILES) $(COV_FILES)
+	+$(call build_model,$(COV_SIM_DIR),$(TB_TOP))
 
 # A failing case leaves no data, so the report still runs and the target fails afterwards
 coverage: $(COV_SIM)
 	@start=$$(date +%s); status=0; \
 	echo "coverage: running every case with $(COV_SIM)"; \
 	rm -rf $(COV_DIR)/cases; \
-	$(PYTHON) dv/run_tests.py --build $(COV_DIR) --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/run_tests.py --build $(COV_DIR) --inputs $(CASE_INPUTS) --label coverage \
+	  --jobs $(JOBS) || status=1; \
 	$(PYTHON) dv/coverage/apv_coverage.py --build $(COV_DIR) --source $(COV_SRC) \
 	  --exclusions dv/coverage/exclusions.txt || status=1; \
 	echo "coverage: cases and report took $$(( $$(date +%s) - start )) s"; \

@@ -14,6 +14,10 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from job_slots import JobSlots  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
 PROOFS = ROOT / "dv" / "mutants" / "equiv"
@@ -26,14 +30,18 @@ QUICK = {
     "unit-detect": ("unit-detect", ["DETECT_UNIT_SEEDS=11"]),
     "unit-fit-fit": ("unit-fit-fit", ["FIT_UNIT_SEEDS=11"]),
     "unit-fit-regs": ("unit-fit-regs", ["FIT_UNIT_SEEDS=11"]),
+    "unit-regs": ("unit-regs", ["REGS_SEEDS=steady_host:11"]),
     "unit-pstore": ("unit-pstore", ["PSTORE_CONFIGS=small tiny", "PSTORE_SEEDS=1 2"]),
     "unit-search": ("unit-search", []),
     "unit-assign": ("unit-assign", ["ASSIGN_CONFIGS=small"]),
     "unit-tracks": ("unit-tracks-small", [
-        "TRACKS_UNIT_SEEDS=1 2", "TRACKS_UNIT_DEADLINE_SEEDS=11", "TRACKS_UNIT_RESET_SEEDS=21",
-        "TRACKS_UNIT_STOP_SEEDS=31", "TRACKS_UNIT_RESTART_SEEDS=34",
-        "TRACKS_UNIT_STOP_LATE_SEEDS=41"]),
+        "TRACKS_UNIT_RUNS=normal:1 normal:2 deadline:11 reset:21 stop:31 restart:34 stoplate:41 "
+        "stall:51 giveup:71"]),
 }
+
+# Tests by the time a row of theirs takes, longest first, so that the last rows to finish are short
+SLOWEST_FIRST = ("unit-tracks", "unit-pstore", "unit-search", "unit-assign", "unit-fit-regs",
+                 "unit-regs", "unit-detect", "unit-fit-fit")
 
 # Rows of the RAM wrappers change the macro branch, which only a macro build elaborates, so
 # their quick run is the macro configuration of the unit test
@@ -51,6 +59,7 @@ BUILD ?= build
 PYTHON ?= python3
 VERILATOR ?= verilator
 JOBS ?= 1
+include dv/verilator.mk
 include dv/sram/sram.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 """
@@ -120,11 +129,20 @@ def apply_mutant(folder, row):
     return number, ""
 
 
+def own_slot_env():
+    """Environment of a run that holds one job slot of the calling make and keeps to it."""
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env["TMPDIR"] = "/tmp"
+    return env
+
+
 def run_make(folder, target, settings, timeout, log_path):
     """Run one make target in the scratch copy and stop at its first failed check."""
     build = folder / "build"
     command = ["make", "--no-print-directory", "-f", "mutant.mk", f"BUILD={build}", "JOBS=1",
                target, *settings]
+
     start = time.monotonic()
     failed_line = ""
     with open(log_path, "w") as log:
@@ -132,7 +150,7 @@ def run_make(folder, target, settings, timeout, log_path):
         log.flush()
         process = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE,
                                    stderr=subprocess.STDOUT, text=True, errors="replace",
-                                   start_new_session=True)
+                                   start_new_session=True, env=own_slot_env())
         timer_expired = []
 
         def expire():
@@ -215,11 +233,29 @@ def prove(folder, row, timeout):
         try:
             result = subprocess.run([*tool, config.name], cwd=proof, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout,
-                                    env={**os.environ, "TMPDIR": "/tmp"})
+                                    env=own_slot_env())
             passed = result.returncode == 0
         except subprocess.TimeoutExpired:
             passed = False
     return f"{tool[0]} {config.name}", passed
+
+
+def prune(folder):
+    """Delete what a decided run built, keeping its logs."""
+    for part in ("build", "proof"):
+        for path in sorted((folder / part).rglob("*"), reverse=True):
+            if path.is_symlink() or (path.is_file() and path.suffix != ".log"):
+                path.unlink()
+            elif path.is_dir() and not any(path.iterdir()):
+                path.rmdir()
+
+
+def slowest_first(row):
+    """Sort key that starts rows with an equivalence proof and rows of slow tests first."""
+    has_proof = any((PROOFS / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby"))
+    test = row["test"]
+    rank = SLOWEST_FIRST.index(test) if test in SLOWEST_FIRST else len(SLOWEST_FIRST)
+    return (not has_proof, rank, row["id"])
 
 
 def run_row(row, work, timeout, proof_timeout):
@@ -252,17 +288,21 @@ def run_row(row, work, timeout, proof_timeout):
             name, passed = proof
             result, how = ("equivalent", f"{name} passed") if passed else \
                 ("survived", f"{name} FAILED, see {folder / 'proof' / 'proof.log'}")
+    prune(folder)
     return row, result, how, seconds, moved
 
 
 def run_baseline(plan, work, timeout):
     """Run one target with its settings on the unmutated tree."""
     target, settings = plan
+    # Make cannot take a colon in a folder name, and the tracks runs are named mode:seed
     name = "-".join([target] + [setting.split("=")[1].replace(" ", "_") for setting in settings])
+    name = name.replace(":", "_")
     folder = work / f"baseline-{name}"
     make_scratch(folder)
     run = run_make(folder, target, list(settings), timeout, folder / "run.log")
     result, how = decide(folder, run)
+    prune(folder)
     return result == "survived", how or result, run["seconds"]
 
 
@@ -295,6 +335,7 @@ def main():
     units = args.units.split() or sorted({row["unit"] for row in rows})
     selected = [row for row in rows
                 if (not args.ids or row["id"] in args.ids) and row["unit"] in units]
+    selected.sort(key=slowest_first)
     skipped = [row for row in rows if row not in selected and not args.ids]
     for row in skipped:
         print(f"mutants: {row['id']} skipped, unit {row['unit']} is not in this run", flush=True)
@@ -303,16 +344,18 @@ def main():
         sys.exit(f"mutants: no settings for test targets {' '.join(unknown)}")
     plans = {row["id"]: (quick_plan(row)[0], tuple(quick_plan(row)[1])) for row in selected}
     quick_plans = sorted(set(plans.values()))
-    print(f"mutants: {len(selected)} rows, {len(quick_plans)} baselines, {args.jobs} jobs, "
+    slots = JobSlots()
+    sharing = ", sharing make's job slots" if slots.shared else ""
+    print(f"mutants: {len(selected)} rows, {len(quick_plans)} baselines, {args.jobs} jobs{sharing}, "
           f"copies of {SOURCE} in {work}", flush=True)
 
     # Run the unmutated baselines beside the rows
     outcomes = []
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        base_futures = {pool.submit(run_baseline, plan, work, args.timeout): plan
+        base_futures = {pool.submit(slots.run, run_baseline, plan, work, args.timeout): plan
                         for plan in quick_plans}
-        row_futures = [pool.submit(run_row, row, work, args.timeout, args.proof_timeout)
+        row_futures = [pool.submit(slots.run, run_row, row, work, args.timeout, args.proof_timeout)
                        for row in selected]
         for future in concurrent.futures.as_completed(base_futures):
             plan = base_futures[future]
@@ -330,13 +373,14 @@ def main():
                 how = f"waived: {waivers[row['id']]}"
             outcomes.append((row, result, how, seconds, moved))
             where = f", {moved}" if moved else ""
-            print(f"[{done}/{len(selected)}] {row['id']} {result} ({row['test']}{where}, "
+            print(f"mutants: [{done}/{len(selected)}] {row['id']} {result} ({row['test']}{where}, "
                   f"{seconds:.0f} s) {how}".rstrip(), flush=True)
             whole = (row["test"], ())
             if how.endswith("(whole target)"):
                 plans[row["id"]] = whole
                 if whole not in whole_futures.values() and whole not in baselines:
-                    whole_futures[pool.submit(run_baseline, whole, work, args.timeout)] = whole
+                    whole_futures[pool.submit(slots.run, run_baseline, whole, work,
+                                              args.timeout)] = whole
 
         for future in concurrent.futures.as_completed(whole_futures):
             plan = whole_futures[future]

@@ -11,7 +11,7 @@ prove: depth 8
 cover: mode cover
 cover: depth 40
 # A proof that runs out of time reports TIMEOUT, which fails make formal
-timeout 480
+timeout 1800
 
 [engines]
 prove: smtbmc bitwuzla

@@ -16,9 +16,9 @@ DETECT_UNIT_RTL := \
 	rtl/detect/apv_detect_thresh.sv \
 	rtl/detect/apv_detect_queue.sv \
 	rtl/detect/apv_detect.sv
-DETECT_UNIT_FLAGS := --binary --timing --assert \
+DETECT_UNIT_FLAGS := $(UNIT_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
-	-Wno-fatal -Wno-lint -Wno-style --build-jobs $(JOBS)
+	-Wno-fatal -Wno-lint -Wno-style
 DETECT_UNIT_SEEDS ?= 11 23
 DETECT_UNIT_KNOWN := dv/tests/known_failures.txt
 
@@ -58,3 +58,5 @@ $(DETECT_UNIT_BUILD)/obj/Vtb_detect: $(DETECT_UNIT_RTL) $(DETECT_UNIT_DIR)/tb_de
 	$(VERILATOR) $(DETECT_UNIT_FLAGS) --top-module tb_detect -Mdir $(DETECT_UNIT_BUILD)/obj \
 	  -o Vtb_detect $(DETECT_UNIT_RTL) $(DETECT_UNIT_DIR)/tb_detect.sv \
 	  > $(DETECT_UNIT_BUILD)/build.log 2>&1 || { tail -n 30 $(DETECT_UNIT_BUILD)/build.log; exit 1; }
+	+@$(call build_model,$(DETECT_UNIT_BUILD)/obj,tb_detect,$(UNIT_BUILD)) >> $(DETECT_UNIT_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(DETECT_UNIT_BUILD)/build.log; exit 1; }

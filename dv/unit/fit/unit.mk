@@ -16,9 +16,9 @@ FIT_UNIT_RTL := \
 REGS_UNIT_RTL := \
 	rtl/common/apv_pkg.sv \
 	rtl/regs/apv_regs.sv
-FIT_UNIT_SIM_FLAGS := --binary --timing --assert \
+FIT_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
-	-Wno-fatal -Wno-lint -Wno-style --build-jobs $(JOBS)
+	-Wno-fatal -Wno-lint -Wno-style
 FIT_UNIT_SEEDS := 11 23 47
 FIT_UNIT_MAX_PARTICLES := 1024
 
@@ -35,6 +35,7 @@ unit-fit-fit:
 	$(VERILATOR) $(FIT_UNIT_SIM_FLAGS) -GMAX_PARTICLES=$(FIT_UNIT_MAX_PARTICLES) \
 	  --top-module apv_fit_tb -Mdir $(FIT_UNIT_BUILD)/fit_tb -o Vapv_fit_tb \
 	  $(FIT_UNIT_RTL) $(FIT_UNIT_DIR)/apv_fit_tb.sv > $(FIT_UNIT_BUILD)/fit_tb.build.log
+	+$(call build_model,$(FIT_UNIT_BUILD)/fit_tb,apv_fit_tb,$(UNIT_BUILD)) >> $(FIT_UNIT_BUILD)/fit_tb.build.log
 	@status=0; \
 	for seed in $(FIT_UNIT_SEEDS); do \
 	  echo "unit-fit: apv_fit_tb seed $$seed"; \
@@ -54,6 +55,7 @@ unit-fit-regs:
 	$(VERILATOR) $(FIT_UNIT_SIM_FLAGS) --top-module apv_regs_tb -Mdir $(FIT_UNIT_BUILD)/regs_tb \
 	  -o Vapv_regs_tb $(REGS_UNIT_RTL) $(FIT_UNIT_DIR)/apv_regs_tb.sv \
 	  > $(FIT_UNIT_BUILD)/regs_tb.build.log
+	+$(call build_model,$(FIT_UNIT_BUILD)/regs_tb,apv_regs_tb,$(UNIT_BUILD)) >> $(FIT_UNIT_BUILD)/regs_tb.build.log
 	@status=0; \
 	for seed in $(FIT_UNIT_SEEDS); do \
 	  echo "unit-fit: apv_regs_tb seed $$seed"; \

@@ -5,8 +5,8 @@ PSTORE_TB_FILES := rtl/common/apv_pkg.sv rtl/common/apv_ram_pkg.sv rtl/common/ap
 	rtl/common/apv_skid.sv \
 	rtl/pstore/apv_pstore_pkg.sv rtl/pstore/apv_pstore_arb.sv rtl/pstore/apv_pstore_fill.sv rtl/pstore/apv_pstore.sv \
 	dv/unit/pstore/apv_pstore_tb.sv
-PSTORE_TB_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module apv_pstore_tb --build-jobs $(JOBS)
+PSTORE_TB_FLAGS := $(UNIT_BINARY) --assert --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --top-module apv_pstore_tb
 PSTORE_SEEDS ?= 1 2 3
 
 # Small and tiny stores cover many geometries quickly, the full size runs a few frames, and the
@@ -18,22 +18,22 @@ PSTORE_PARAMS_full := -GMAX_WIDTH=1280 -GMAX_HEIGHT=1024 -GMAX_PARTICLES=8192 -G
 PSTORE_PARAMS_macros := $(PSTORE_PARAMS_full) +define+APV_SRAM_MACROS $(SRAM_MODELS)
 PSTORE_SEEDS_macros := 1
 
-.PHONY: unit-pstore
+.PHONY: unit-pstore $(addprefix unit-pstore-,$(PSTORE_CONFIGS))
 
-unit-pstore: $(foreach config,$(PSTORE_CONFIGS),$(PSTORE_TB_DIR)/$(config)/Vapv_pstore_tb)
+# Each configuration is built and run on its own, so that a serial make stops at the first failure
+unit-pstore: $(addprefix unit-pstore-,$(PSTORE_CONFIGS))
+
+$(addprefix unit-pstore-,$(PSTORE_CONFIGS)): unit-pstore-%: $(PSTORE_TB_DIR)/%/Vapv_pstore_tb
 	@status=0; \
-	for config in $(PSTORE_CONFIGS); do \
-	  for seed in $$(if [ $$config = macros ]; then echo $(PSTORE_SEEDS_macros); \
-	                 else echo $(PSTORE_SEEDS); fi); do \
-	    log=$(PSTORE_TB_DIR)/$$config/seed_$$seed.log; \
-	    echo "unit-pstore: $$config store, seed $$seed"; \
-	    $(PSTORE_TB_DIR)/$$config/Vapv_pstore_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
-	      +seed=$$seed > $$log 2>&1; \
-	    grep -E "^(PASS|FAIL|ERROR)|checks|starved" $$log | tail -n 4; \
-	    if ! grep -q "^PASS apv_pstore_tb" $$log; then \
-	      echo "unit-pstore: $$config seed $$seed FAILED, see $$log"; status=1; \
-	    fi; \
-	  done; \
+	for seed in $(or $(PSTORE_SEEDS_$*),$(PSTORE_SEEDS)); do \
+	  log=$(PSTORE_TB_DIR)/$*/seed_$$seed.log; \
+	  echo "unit-pstore: $* store, seed $$seed"; \
+	  $(PSTORE_TB_DIR)/$*/Vapv_pstore_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed > $$log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)|checks|starved" $$log | tail -n 4; \
+	  if ! grep -q "^PASS apv_pstore_tb" $$log; then \
+	    echo "unit-pstore: $* seed $$seed FAILED, see $$log"; status=1; \
+	  fi; \
 	done; \
 	exit $$status
 
@@ -42,4 +42,6 @@ $(PSTORE_TB_DIR)/%/Vapv_pstore_tb: $(PSTORE_TB_FILES) $(SRAM_MODELS) dv/unit/pst
 	@echo "unit-pstore: verilator build, $* store"
 	$(VERILATOR) $(PSTORE_TB_FLAGS) $(PSTORE_PARAMS_$*) -Mdir $(PSTORE_TB_DIR)/$* \
 	  -o Vapv_pstore_tb $(PSTORE_TB_FILES) > $(PSTORE_TB_DIR)/$*/build.log 2>&1 \
+	  || { tail -n 30 $(PSTORE_TB_DIR)/$*/build.log; exit 1; }
+	+@$(call build_model,$(PSTORE_TB_DIR)/$*,apv_pstore_tb,$(UNIT_BUILD)) >> $(PSTORE_TB_DIR)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(PSTORE_TB_DIR)/$*/build.log; exit 1; }

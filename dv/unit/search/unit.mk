@@ -26,12 +26,15 @@ unit-search: $(SEARCH_TB_BIN)
 	@grep -q "^apv_search_tb: PASS" $(SEARCH_TB_DIR)/run.log \
 	  || { echo "unit-search: FAILED, see $(SEARCH_TB_DIR)/run.log"; exit 1; }
 
+# Keep the C++ optimized, unlike the other unit testbenches. A mutant that stalls the lanes runs
+# every directed test to its watchdog, which took over 900 s unoptimized on a loaded machine.
 $(SEARCH_TB_BIN): $(SEARCH_RTL) $(SEARCH_TB_FILES) dv/unit/search/unit.mk
 	@mkdir -p $(SEARCH_TB_DIR)
 	@echo "unit-search: verilator build of apv_search_tb"
-	$(VERILATOR) --binary --timing --assert -O3 \
+	$(VERILATOR) $(UNIT_BINARY) --assert -O3 \
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module apv_search_tb --build-jobs $(JOBS) \
+	  --top-module apv_search_tb \
 	  -Mdir $(SEARCH_TB_DIR) -o Vapv_search_tb \
 	  $(SEARCH_RTL) $(SEARCH_TB_FILES)
+	+$(call build_model,$(SEARCH_TB_DIR),apv_search_tb)

@@ -18,23 +18,23 @@ TRACKS_UNIT_RTL := \
 	rtl/tracks/apv_tracks_batch.sv \
 	rtl/tracks/apv_tracks_seq.sv \
 	rtl/tracks/apv_tracks.sv
-TRACKS_UNIT_SIM_FLAGS := --binary --timing --assert \
+TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
-	-Wno-fatal -Wno-lint -Wno-style --build-jobs $(JOBS)
+	-Wno-fatal -Wno-lint -Wno-style
 
 # Each run is mode:seed. Modes: normal, full (more particles than track slots), gap (gap 1 to 3
 # near a full table), deadline (late cuts), reset, stop, restart, stoplate, restartlate, stall
 # (skipped linkings), lost (a stall long enough to lose frame counts), giveup (linkings whose
 # frame k+1 is reopened before their update pass), stopstall (skipped first frames of a run),
-# stoplost (a stall across a stop that loses frame counts) and age (still particles tracked past
-# the largest age). A run listed as tracks_<mode>_<seed> in the known failures file is reported
-# but does not fail the target.
+# stoplost (a stall across a stop that loses frame counts), age (still particles tracked past
+# the largest age) and storewait (a long stall with store answers held back). A run listed as
+# tracks_<mode>_<seed> in the known failures file is reported but does not fail the target.
 TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:8 gap:9 \
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
 	reset:21 reset:22 reset:23 stop:31 stop:32 stop:33 restart:34 restart:35 \
 	stoplate:41 stoplate:42 stoplate:43 restartlate:44 restartlate:45 restartlate:46 \
 	stall:51 stall:52 stall:54 stall:55 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
-	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95
+	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64
 TRACKS_UNIT_KNOWN := dv/tests/known_failures.txt
 TRACKS_UNIT_LARGE := -GMAX_TRACKS=4096 -GMAXP=2100 -GNF=6 -GW=640 -GH=512 -GCYCLE_LIMIT=2000000
 
@@ -48,6 +48,8 @@ unit-tracks-small:
 	$(VERILATOR) $(TRACKS_UNIT_SIM_FLAGS) --top-module apv_tracks_tb -Mdir $(TRACKS_UNIT_BUILD)/obj \
 	  -o Vapv_tracks_tb $(TRACKS_UNIT_RTL) $(TRACKS_UNIT_DIR)/apv_tracks_tb.sv \
 	  > $(TRACKS_UNIT_BUILD)/build.log 2>&1 || { tail -n 30 $(TRACKS_UNIT_BUILD)/build.log; exit 1; }
+	+@$(call build_model,$(TRACKS_UNIT_BUILD)/obj,apv_tracks_tb,$(UNIT_BUILD)) >> $(TRACKS_UNIT_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(TRACKS_UNIT_BUILD)/build.log; exit 1; }
 	@status=0; \
 	for run in $(TRACKS_UNIT_RUNS); do \
 	  mode=$${run%%:*}; seed=$${run##*:}; args="+deadline=0"; \
@@ -66,6 +68,7 @@ unit-tracks-small:
 	    stopstall) args="+deadline=1 +stop=1 +stall=12" ;; \
 	    stoplost) args="+deadline=1 +stop=1 +stall=38 +frames=44 +period=150" ;; \
 	    age) args="+deadline=0 +age=1 +frames=4110 +cycle_limit=3000000" ;; \
+	    storewait) args="+deadline=1 +stall=38 +frames=44 +period=150 +store_wait=30" ;; \
 	  esac; \
 	  echo "unit-tracks: apv_tracks_tb $$mode seed $$seed"; \
 	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed $$args \
@@ -91,6 +94,8 @@ unit-tracks-large:
 	$(VERILATOR) $(TRACKS_UNIT_SIM_FLAGS) --top-module apv_tracks_tb $(TRACKS_UNIT_LARGE) \
 	  -Mdir $(TRACKS_UNIT_BUILD)/large -o Vapv_tracks_tb $(TRACKS_UNIT_RTL) \
 	  $(TRACKS_UNIT_DIR)/apv_tracks_tb.sv > $(TRACKS_UNIT_BUILD)/build_large.log 2>&1 \
+	  || { tail -n 30 $(TRACKS_UNIT_BUILD)/build_large.log; exit 1; }
+	+@$(call build_model,$(TRACKS_UNIT_BUILD)/large,apv_tracks_tb,$(UNIT_BUILD)) >> $(TRACKS_UNIT_BUILD)/build_large.log 2>&1 \
 	  || { tail -n 30 $(TRACKS_UNIT_BUILD)/build_large.log; exit 1; }
 	@echo "unit-tracks: apv_tracks_tb large seed 7, 2000 particles a frame"
 	@$(TRACKS_UNIT_BUILD)/large/Vapv_tracks_tb +seed=7 +particles=2000 +frames=6 \

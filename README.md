@@ -50,7 +50,9 @@ The test command is:
 make lint test elab mutants coverage formal
 ```
 
-`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the six unit testbenches and every case in `dv/tests/cases` twice, once on the behavioural RAM models and once on the SRAM macro models. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points and `make formal` the SymbiYosys proofs on `apv_assign`. Outside CI, `make synth` runs synthesis and timing, `make pnr BLOCK=<unit>` a layout, `make gls` a gate-level simulation, `make gls-routed BLOCK=<unit>` the unit's testbench on its laid-out netlist, `make soak` random scenes against the model, and the `measure-*` targets the target measurements.
+`.ci/run` installs what these targets need and runs them. `make help` lists every target. `make test` runs the model unit tests, the seven unit testbenches and every case in `dv/tests/cases` twice, once on the behavioural RAM models and once on the SRAM macro models. Each case is a scene generated at test time from a fixed seed, run through the NumPy reference model and through the Verilator testbench, which compares every record in order, checks exactly-once accounting and the STAT counters, and runs from random initial state with assertions on. `make cases CASES="name ..."` runs chosen cases. `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` against their tests, `make coverage` the coverage build with its cover points and `make formal` the SymbiYosys proofs on `apv_assign`. Outside CI, `make synth` runs synthesis and timing, `make pnr BLOCK=<unit>` a layout, `make gls` a gate-level simulation, `make gls-routed BLOCK=<unit>` the unit's testbench on its laid-out netlist, `make soak` random scenes against the model, and the `measure-*` targets the target measurements.
+
+`.ci/run` calls the test command as `make -k -j$(nproc)`, so the targets run side by side and a failure in one of them does not stop the others. Verilator builds compile through make, and the case and mutant runners take a make job slot for every simulation beyond their first, so the whole run keeps to one job per core. You can do the same with `make -j8 test`, and a make without `-j` still builds on `JOBS` jobs. The scenes and model records of the cases are written once into `build/case_inputs` and read by the behavioural, macro and coverage runs. A case folder there is used again only while its case file and the scene and model scripts are unchanged. Cases start longest first. A Verilator build deletes its objects and precompiled headers once its binary is linked (`KEEP_OBJECTS=1` keeps them), and each mutant run keeps only its logs. The unit testbenches are built with loops unrolled to 8 passes, and all but the search testbench without C++ optimization, because they run for seconds. That keeps a tracks testbench build near one minute of CPU time.
 
 ## Measured results
 
