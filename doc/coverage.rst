@@ -80,25 +80,25 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 66 cases. The cases and the report took 191 s.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 69 cases. The cases and the report took 691 s, side by side with the other CI targets.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
 =========  ====================  =====================
 assign     213 of 213, 100.0%    60 of 60, 100.0%
-common     64 of 64, 100.0%      234 of 236, 99.2%
-detect     436 of 436, 100.0%    118 of 118, 100.0%
+common     64 of 64, 100.0%      253 of 256, 98.8%
+detect     433 of 433, 100.0%    118 of 118, 100.0%
 fit        384 of 390, 98.5%     101 of 102, 99.0%
-ingest     211 of 211, 100.0%    72 of 72, 100.0%
-pstore     294 of 294, 100.0%    70 of 70, 100.0%
-regs       190 of 226, 84.1%     46 of 50, 92.0%
-search     676 of 682, 99.1%     205 of 208, 98.6%
+ingest     230 of 230, 100.0%    74 of 74, 100.0%
+pstore     293 of 293, 100.0%    72 of 72, 100.0%
+regs       209 of 245, 85.3%     52 of 56, 92.9%
+search     687 of 694, 99.0%     208 of 210, 99.0%
 top        9 of 9, 100.0%        0 of 0
-tracks     943 of 948, 99.5%     268 of 278, 96.4%
-total      3420 of 3473, 98.5%   1174 of 1194, 98.3%
+tracks     970 of 970, 100.0%    287 of 290, 99.0%
+total      3492 of 3541, 98.6%   1225 of 1238, 98.9%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 95.8%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 18, for ``c_first_frame_after_stop`` and ``c_stop_batch``, and 22, for ``c_counts_lost``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 95.8%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 7, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
@@ -127,16 +127,14 @@ of a slot (three lines)            ``if`` line and the two lines of its body are
 Misses
 ------
 
-The 62 missed lines and 21 missed branches fall into three groups.
+The 49 missed lines and 13 missed branches fall into three groups.
 
 Not measurable with Verilator 5.052. A branch whose body returns from a function is never counted, and neither is a ``case`` item that returns. This was checked on a small module in which the same function written with a result variable counts correctly. It accounts for the correction functions and the read multiplexer of ``apv_regs``, the position clamp of ``apv_fit`` and the row width function of ``apv_search_step``. The cases ``illegal_register_values`` and ``register_map_access`` write illegal values and read registers back, and they pass, but the figure cannot show which arms they took. These lines are counted as misses rather than excluded.
 
 Paths that no case reaches yet:
 
-- A first frame of a run whose slot is overwritten before its update-only pass starts (``apv_tracks_seq``), which needs a host stall of several frames at the start of a run, and the count of such a frame taken from the history.
-- A linking given up while searches handed out before the deadline are still draining (``apv_tracks_seq``, the drain count and the skip that follows it), and the flush of the distance pipeline that goes with it (``apv_search_dist``).
 - A fallback peak or a stop entry that reaches the fitter while its job slot is busy (``apv_fit``, the ``else`` arms of ``job_free``).
 - A search job whose rank is at or above the candidate count of its track (``apv_search_step``), and a search box that ends on its last bin row (``CTX_DRAIN``).
-- The skid buffer of the search lane requests and of the search claim output holding an entry for a second cycle (``apv_skid``).
+- A skid buffer holding an entry for a second cycle (``apv_skid``, three of its instances).
 
-Saturation that only a very long run reaches: the 32-bit STAT counters, the 32-bit linking cycle counters and a track age of 4,095 frames. The age can be reached by a case of about 4,100 small frames. The counters would need a way to preload them, which the RTL does not have.
+Saturation that only a very long run reaches: the 32-bit STAT counters, the 32-bit linking cycle counters and a track age of 4,095 frames. The age can be reached by a case of about 4,100 small frames. The counters would need a way to preload them, which the RTL does not have. ``make unit-regs`` reaches counter saturation by forcing the counter register of ``apv_regs``, outside the coverage build.

@@ -53,7 +53,7 @@ Findings
    * - 8
      - The end-of-frame flush needed about 325 idle cycles, and a legal sensor leaves fewer. Peak FIFO entries had no frame tag.
      - medium
-     - The zero row advances every cycle and may overlap row 0 of the next frame. FIFO entries carry the frame bit and in-band start and end markers.
+     - The zero row advances every cycle and may overlap row 0 of the next frame. FIFO entries are framed by in-band start and end markers, which tell one frame from the next.
      - ``back_to_back_zero_blanking``
    * - 9
      - Censoring locked both halves at the dark level next to a bright wall, so a glare band produced about 9,000 false peaks a frame.

@@ -17,9 +17,9 @@ Missed targets and checks not run
    * - Layout (``make pnr``)
      - Missed after two attempts over two sessions. Only ``apv_regs`` (laid out from 8b436de) and ``apv_ingest`` (from 16effe1) are laid out to the end: routed, no DRC violation, no negative setup or hold slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps). ``apv_pstore`` and ``apv_tracks`` miss setup on outputs that depend on inputs within the cycle, which no block budget can meet: ``o_req_ready`` of ``apv_pstore`` by -1,840 ps and ``o_ps_req`` of ``apv_tracks`` by -1,220 ps, after clock tree synthesis. They must be registered in the RTL or budgeted across units. ``apv_assign`` missed by -411 ps after global route on its readies and ``o_clear_done``, which are registered since, and that revision has not been laid out. ``apv_fit`` (from 16effe1) is routed with no DRC violation and no negative setup slack but misses hold at the fast corner by -0.7 ps (-1.2 ps in total). ``apv_tracks`` (59,175 cells in the flow) stopped first at detailed placement, and its second attempt, with the macros fenced inside the die, was stopped in the timing repair of global routing. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs are listed in ``syn/pnr/README.rst``.
    * - CI run time
-     - ``.ci/run`` took 38.3 minutes on a clean clone of this release, on a machine that was still running two other jobs for the first 20 minutes of it, against a budget of 40 minutes. The previous release took 31.5 minutes on an idle machine. The growth comes from seven new cases, each run on both builds, the new modes of the tracks unit testbench and the register traffic that the testbench now makes after every reset.
-   * - Register rules not checked
-     - The testbench does not reach counter saturation at 0xFFFFFFFF or the ``LINK`` figures holding there in simulation. The rules for an event in the same cycle as a clear, an event in the same cycle as the clearing write of its status bit and a counter read in the same cycle as its event are not checked, because the event cycle is not visible at the ports. ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
+     - ``.ci/run`` took 18.7 minutes (1,120 s) on a clean clone of this release with an empty environment, on an otherwise idle 8-core machine, against a budget of 40 minutes, and left 388 MB in its build folder. It runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine: an earlier version of the same changes took 50 minutes beside other builds at a load of 16 to 30. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
+   * - Register rules at the top level
+     - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
 
 Behaviour to be aware of
 ------------------------
@@ -33,7 +33,7 @@ Behaviour to be aware of
    * - Counts lost after a very long host stall
      - The stored counts and detection drops that a skipped linking reports are kept for the last 32 closed frames. If the host holds the record stream until linking falls further behind, the batches of the frames whose counts were lost report zeros with the counts-lost bit set, ``STAT_ACCT_LOST`` counts them and the accounting-lost interrupt is raised. The accounting rule does not hold for those frames.
    * - Run ends behind a stalled linking
-     - ``apv_tracks`` queues the last frame numbers of up to four ended runs until their stop linkings finish. A fifth run that ends while one linking is stalled behind all four closes without its stop batch. This needs four stops and restarts within one long host stall.
+     - A run end is lost only when more than four runs end behind one stalled linking and the last frame of the fifth has also left the 32-frame count history. That run closes without its stop batch, in the same regime as lost counts (Arua-PTV processing, Frame schedule). The cases ``run_ends_queue_full`` (four run ends) and ``run_ends_queue_overflow`` (five) check that every stop batch arrives while the history holds the frames.
    * - Claim rate
      - ``apv_assign`` accepts one claim every second cycle, and an eviction takes one more slot, because every claim needs a read and a write on each one-port macro (claim table and round state), which have no write mask. The linking time figures include this.
    * - One-point key
@@ -79,10 +79,4 @@ Weaknesses found
    * - Register file collisions
      - A read and a write of the same word of an ``apv_ram_1r1w`` in one cycle is illegal and caught by an assertion, because the register-file macros do not state what such a read returns. The wrapper has no bypass.
    * - Count history flops
-     - ``apv_tracks`` keeps a 32-entry history of frame counts (32 x 35 bits) in flops for skipped linkings. It is not in the architecture's register list.
-   * - First frame after lost counts
-     - No test reaches the first-frame pass of a run whose frame counts have already left the 32-frame history. That arm of ``apv_tracks_seq`` was checked only by reading the RTL.
-   * - Unit outputs from unit inputs
-     - Some unit outputs still depend on unit inputs in the same cycle, which the layout's port budgets (inputs 700 ps after the edge, outputs gone 400 ps after it) cannot meet: the request ready of ``apv_pstore`` (same-cycle arbitration), the job ready and claim valid of ``apv_search`` (abort and context compare), and the store request valid of ``apv_tracks``, which must see a reopened slot in the same cycle, because a registered request would report the blank answer of a just-reopened slot as a particle. The input ready of ``apv_pstore_fill``, the ingest pixel ready, the record valid and the AXI4-Lite readies are gated by the reset alone, and the record data leave ``apv_tracks`` through the read multiplexer of its output FIFO rather than from a flop. ``make synth`` meets timing with the units flattened, so only the per-unit layout sees these paths.
-   * - Unused bits and unreset registers
-     - The frame bit of the peak and end-of-frame entries of the peak FIFO and the field ``slot_k`` of the linking context are carried but read nowhere. The geometry, black level, frame bit and zero-row position registers of ``apv_ingest`` have no reset, because each is written at a start of frame or frame end before it is read. ``apv_ingest`` keeps two multiplexers on ``new_frame`` that cannot switch, listed among the coverage exclusions.
+     - ``apv_tracks`` keeps a 32-entry history of frame counts (32 x 35 bits, with a valid bit and a run-end bit per entry) in flops for skipped linkings and run ends. It is not in the architecture's register list.
