@@ -339,8 +339,9 @@ module apv_tracks_batch
   ))
   else $error("apv_tracks_batch two linking phases timed together");
 
+  // A run end kept by the history alone can leave it while its stop linking runs
   a_run_end_linked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_linked |-> o_last_k)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop_linked && o_known_k |-> o_last_k)
   else $error("apv_tracks_batch stop linking of a frame that ended no run");
 
   a_run_end_in_order :
