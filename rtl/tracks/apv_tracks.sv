@@ -59,6 +59,10 @@ module apv_tracks
     output link_perf_t               o_link_perf
 );
 
+  // Live track count, and its copy for the register block
+  logic        [COUNT_W-1:0] live_tracks;
+  logic        [COUNT_W-1:0] live_tracks_r;
+
   // Sequencer
   phase_e                    phase;
   logic        [FRAME_W-1:0] frame;
@@ -243,7 +247,7 @@ module apv_tracks
       .i_drops_counted(drops_counted),
       .o_eob_push     (eob_push),
       .o_stop_linked  (stop_linked),
-      .i_live_tracks  (o_live_tracks)
+      .i_live_tracks  (live_tracks)
   );
 
   apv_tracks_batch u_batch (
@@ -290,7 +294,7 @@ module apv_tracks
       .o_drops_counted(drops_counted),
       .o_eob          (eob_record),
       .o_stat         (o_stat),
-      .i_live_tracks  (o_live_tracks),
+      .i_live_tracks  (live_tracks),
       .o_perf_valid   (o_link_perf_valid),
       .o_perf         (o_link_perf)
   );
@@ -308,8 +312,19 @@ module apv_tracks
       .o_alloc_gen (alloc_gen),
       .o_full      (table_full),
       .o_hwm       (hwm),
-      .o_live      (o_live_tracks)
+      .o_live      (live_tracks)
   );
+
+  // Send the live count from a flop, because the table forms it from two registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_tracks_r <= '0;
+    end else begin
+      live_tracks_r <= live_tracks;
+    end
+  end
+
+  assign o_live_tracks = live_tracks_r;
 
   // Count the live one-point tracks, so that a round skips a kind with no track
   always_ff @(posedge i_clk) begin
@@ -331,7 +346,7 @@ module apv_tracks
       .i_abort            (claim_abort),
       .o_busy             (claim_busy),
       .i_hwm              (hwm),
-      .i_has_established  (o_live_tracks != one_point_r),
+      .i_has_established  (live_tracks != one_point_r),
       .i_has_one_point    (one_point_r != '0),
       .o_tab_valid        (claim_tab_valid),
       .o_tab_slot         (claim_tab_slot),
@@ -520,12 +535,12 @@ module apv_tracks
   else $error("apv_tracks context changed during a linking");
 
   a_one_point_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_point_r <= o_live_tracks)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) one_point_r <= live_tracks)
   else $error("apv_tracks more one-point tracks than live tracks");
 
   a_stop_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      eob_push && eob_record[REC_W-6] |-> o_live_tracks == '0 && one_point_r == '0)
+      eob_push && eob_record[REC_W-6] |-> live_tracks == '0 && one_point_r == '0)
   else $error("apv_tracks live tracks left after the stop batch");
 
   a_walk_slot_only :
