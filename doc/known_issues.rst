@@ -13,9 +13,9 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing after placement
-     - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +34.8 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +84.5 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
-     - Missed after two attempts over two sessions. Only ``apv_regs`` (laid out from 8b436de) and ``apv_ingest`` (from 16effe1) are laid out to the end: routed, no DRC violation, no negative setup or hold slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps). ``apv_pstore`` and ``apv_tracks`` miss setup on outputs that depend on inputs within the cycle, which no block budget can meet: ``o_req_ready`` of ``apv_pstore`` by -1,840 ps and ``o_ps_req`` of ``apv_tracks`` by -1,220 ps, after clock tree synthesis. They must be registered in the RTL or budgeted across units. ``apv_assign`` missed by -411 ps after global route on its readies and ``o_clear_done``, which are registered since, and that revision has not been laid out. ``apv_fit`` (from 16effe1) is routed with no DRC violation and no negative setup slack but misses hold at the fast corner by -0.7 ps (-1.2 ps in total). ``apv_tracks`` (59,175 cells in the flow) stopped first at detailed placement, and its second attempt, with the macros fenced inside the die, was stopped in the timing repair of global routing. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs are listed in ``syn/pnr/README.rst``.
+     - Missed after two attempts over two sessions, and resolved with the miss listed. Four units are laid out to the end, routed with no DRC violation and no negative setup or hold slack at either corner: ``apv_regs`` (laid out from 8b436de), ``apv_ingest`` (16effe1), ``apv_fit`` (ea86b8b, with hold repaired to a margin of 10 ps) and ``apv_assign`` (ea86b8b, with its readies from flops). The worst setup slack among them is +129.3 ps and the worst hold slack +0.8 ps. ``apv_pstore`` and ``apv_tracks`` missed setup on outputs that depended on inputs within the cycle (-1,840 ps and -1,220 ps after clock tree synthesis). No unit output depends on a unit input since this release (``make elab`` checks it), and both units were being laid out again from this release when it was made, not to the end. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs, and the stage each run reached, are listed in ``syn/pnr/README.rst``.
    * - CI run time
      - ``.ci/run`` took 18.7 minutes (1,120 s) on a clean clone of this release with an empty environment, on an otherwise idle 8-core machine, against a budget of 40 minutes, and left 388 MB in its build folder. It runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine: an earlier version of the same changes took 50 minutes beside other builds at a load of 16 to 30. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
@@ -75,7 +75,7 @@ Weaknesses found
    * - Search area
      - Each search lane keeps 12 jobs in flight, each with a sorted list of up to 8 candidates in flops, so ``apv_search`` holds about 22,000 flops, about twice the flops of the lanes before one-point tracks. Eight jobs per lane would save about 6,000 flops and take the first linking of a run to 327,422 cycles (``make measure-linktime`` on a copy), close to the limit. Keeping the lists in a register-file macro would need unsorted lists and was not tried.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator, and both pass against the model. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed netlists of ``apv_regs`` and ``apv_fit`` pass three runs each. The netlists of ``apv_assign`` after global routing, of ``apv_pstore`` after clock tree synthesis and the synthesized ``apv_tracks`` also pass their unit testbenches, but no routed netlist of those blocks, nor any netlist of ``apv_ingest`` (which has no unit testbench), ``apv_detect`` or ``apv_search``, has been simulated. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist. Those runs used the RTL of the layouts, before this release's changes to ``apv_tracks``, ``apv_assign``, ``apv_fit`` and ``apv_ingest``.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator, and both pass against the model. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed netlists of ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) pass three runs each. The routed netlists of ``apv_fit`` and ``apv_assign`` from ea86b8b were not simulated, because their unit testbenches have changed with the RTL since (the narrower peak FIFO entry, the abort input of ``apv_assign``). The netlists of ``apv_assign`` after global routing, of ``apv_pstore`` after clock tree synthesis and the synthesized ``apv_tracks`` also pass their unit testbenches, but no routed netlist of those blocks, nor any netlist of ``apv_ingest`` (which has no unit testbench), ``apv_detect`` or ``apv_search``, has been simulated. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist. Those runs used the RTL of their layouts, and every one of those units has changed since.
    * - Tracks testbench scenarios tuned to their seeds
      - The stall lengths of the lost, storewait, stoplost and giveup modes of ``make unit-tracks`` are fixed, and they reach their purpose (counts lost, a linking given up) on the seeds listed in ``dv/unit/tracks/unit.mk``. On 30 other seeds (200 to 229) every run passed its record checks, but 60 of 240 runs missed their purpose and were reported as such. The walk's handling of store answers held back beyond the fixed latency is exercised only by the two storewait runs, because at the top level the walk is alone on its store port and its answers always take four cycles.
    * - Register file collisions

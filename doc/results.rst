@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured by ``make measure`` on commit 2c79d54, whose RTL is that of this release.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured by ``make measure`` on commit 3ffe7d2. The RTL of this release differs from it in one simulation assertion only.
 
 Results
 -------
@@ -42,7 +42,7 @@ Results
      - measured
    * - Linking time
      - at most 400,000 cycles a frame
-     - 266,563 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 136,359 to 137,700 with 8,172 to 8,192 live tracks
+     - 269,232 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 138,847 to 140,189 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - met
 
@@ -168,16 +168,16 @@ With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, 
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  19,053   0        0          19,051   0            19,447       8,159
-0           266,563  230,722  16,662     19,176   8,159        266,964      339
-1           137,550  101,820  16,627     19,100   8,172        137,944      238
-2           137,700  101,700  16,665     19,332   8,192        138,080      242
-3           137,081  101,244  16,637     19,197   8,192        137,492      215
-4           136,359  100,582  16,613     19,161   8,192        136,739      202
-5           136,695  100,818  16,611     19,263   8,192        137,087      209
+first pass  21,522   0        0          21,520   0            21,917       8,159
+0           269,232  230,922  16,662     21,645   8,159        269,627      339
+1           139,915  101,746  16,627     21,539   8,172        140,310      238
+2           140,189  101,698  16,665     21,823   8,192        140,570      242
+3           139,426  101,152  16,637     21,634   8,192        139,837      215
+4           138,847  100,636  16,613     21,595   8,192        139,228      202
+5           138,987  100,646  16,611     21,727   8,192        139,380      209
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 266,563 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 137,000 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 269,232 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 140,000 cycles. The update pass takes about 2,500 cycles more than in the release before, because the store request of its walk now leaves from a register, which adds a cycle to each record chain. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
 False peaks at a wall and a glare band
 --------------------------------------

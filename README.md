@@ -63,12 +63,12 @@ make lint test elab mutants coverage formal
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 266,563 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 137,000 with 8,192 live tracks | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,798,248 array bits) | `synth` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 269,232 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 140,000 with 8,192 live tracks | `measure-linktime` |
+| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,797,565 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +34.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
-| Layout | routed, no DRC, no negative slack | missed: `apv_regs` and `apv_ingest` routed with 0 DRC and no negative slack at either corner (worst setup +213.8 ps, worst hold +0.8 ps), `apv_fit` routed with 0 DRC but -0.7 ps of hold at the fast corner; the other units and the top not laid out | `pnr BLOCK=<unit>`, `pnr-report` |
+| Timing at 480 MHz, slow corner | no negative slack | +84.5 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed with 0 DRC and no negative slack at either corner (worst setup +129.3 ps, worst hold +0.8 ps); `apv_pstore`, `apv_tracks`, `apv_detect`, `apv_search` and the top not laid out to the end | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 302,316 standard cells and 51,701 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs` and `apv_fit` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 303,727 standard cells and 52,033 flops (`make synth`). The synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs` and `apv_fit` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
