@@ -80,7 +80,7 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 69 cases. The cases and the report took 691 s, side by side with the other CI targets.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 69 cases. The cases and the report took 839 s, side by side with the other CI targets.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
@@ -94,11 +94,11 @@ pstore     293 of 293, 100.0%    72 of 72, 100.0%
 regs       209 of 245, 85.3%     52 of 56, 92.9%
 search     687 of 694, 99.0%     208 of 210, 99.0%
 top        9 of 9, 100.0%        0 of 0
-tracks     970 of 970, 100.0%    287 of 290, 99.0%
-total      3492 of 3541, 98.6%   1225 of 1238, 98.9%
+tracks     975 of 975, 100.0%    289 of 292, 99.0%
+total      3497 of 3546, 98.6%   1227 of 1240, 99.0%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 95.8%. Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 7, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 95.8% (730 of 762). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 7, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
