@@ -146,11 +146,13 @@ GLS_ROUTED_RUNS_apv_assign := full:1 full:2 full:3
 GLS_ROUTED_ARGS_apv_assign_full :=
 
 GLS_ROUTED_TB_apv_regs := apv_regs_tb
-GLS_ROUTED_SOURCES_apv_regs := $(REGS_UNIT_RTL) $(FIT_UNIT_DIR)/apv_regs_tb.sv
+GLS_ROUTED_SOURCES_apv_regs := $(REGS_TB_FILES)
 GLS_ROUTED_PARAMS_apv_regs := MAX_WIDTH MAX_HEIGHT
 GLS_ROUTED_TB_PARAMS_apv_regs := -GMAX_WIDTH=1280 -GMAX_HEIGHT=1024
-GLS_ROUTED_RUNS_apv_regs := $(addprefix unit:,$(FIT_UNIT_SEEDS))
-GLS_ROUTED_ARGS_apv_regs_unit :=
+GLS_ROUTED_RUNS_apv_regs := $(REGS_SEEDS)
+GLS_ROUTED_ARGS_apv_regs_steady_host := +profile=steady_host
+GLS_ROUTED_ARGS_apv_regs_slow_host := +profile=slow_host
+GLS_ROUTED_ARGS_apv_regs_event_storm := +profile=event_storm
 
 GLS_ROUTED_TB_apv_fit := apv_fit_tb
 GLS_ROUTED_SOURCES_apv_fit := $(FIT_UNIT_RTL) $(FIT_UNIT_DIR)/apv_fit_tb.sv

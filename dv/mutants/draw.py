@@ -24,7 +24,7 @@ UNITS = {
     "search": "unit-search",
     "assign": "unit-assign",
     "tracks": "unit-tracks",
-    "regs": "unit-fit-regs",
+    "regs": "unit-regs-tb",
 }
 
 HEADER = """\

@@ -29,8 +29,7 @@ MAX_WAIVERS = 2
 QUICK = {
     "unit-detect": ("unit-detect", ["DETECT_UNIT_SEEDS=11"]),
     "unit-fit-fit": ("unit-fit-fit", ["FIT_UNIT_SEEDS=11"]),
-    "unit-fit-regs": ("unit-fit-regs", ["FIT_UNIT_SEEDS=11"]),
-    "unit-regs": ("unit-regs", ["REGS_SEEDS=steady_host:11"]),
+    "unit-regs-tb": ("unit-regs-tb", ["REGS_SEEDS=steady_host:11"]),
     "unit-pstore": ("unit-pstore", ["PSTORE_CONFIGS=small tiny", "PSTORE_SEEDS=1 2"]),
     "unit-search": ("unit-search", []),
     "unit-assign": ("unit-assign", ["ASSIGN_CONFIGS=small"]),
@@ -40,8 +39,8 @@ QUICK = {
 }
 
 # Tests by the time a row of theirs takes, longest first, so that the last rows to finish are short
-SLOWEST_FIRST = ("unit-tracks", "unit-pstore", "unit-search", "unit-assign", "unit-fit-regs",
-                 "unit-regs", "unit-detect", "unit-fit-fit")
+SLOWEST_FIRST = ("unit-tracks", "unit-pstore", "unit-search", "unit-assign", "unit-regs-tb",
+                 "unit-detect", "unit-fit-fit")
 
 # Rows of the RAM wrappers change the macro branch, which only a macro build elaborates, so
 # their quick run is the macro configuration of the unit test

@@ -1,4 +1,4 @@
-# Fitter and register block unit tests
+# Fitter unit test
 
 FIT_UNIT_DIR := dv/unit/fit
 FIT_UNIT_BUILD := $(BUILD)/unit/fit
@@ -13,18 +13,15 @@ FIT_UNIT_RTL := \
 	rtl/fit/apv_fit_div.sv \
 	rtl/fit/apv_fit_fifo.sv \
 	rtl/fit/apv_fit.sv
-REGS_UNIT_RTL := \
-	rtl/common/apv_pkg.sv \
-	rtl/regs/apv_regs.sv
 FIT_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style
 FIT_UNIT_SEEDS := 11 23 47
 FIT_UNIT_MAX_PARTICLES := 1024
 
-.PHONY: unit-fit unit-fit-fit unit-fit-regs unit-fit-header
+.PHONY: unit-fit unit-fit-fit
 
-unit-fit: unit-fit-fit unit-fit-regs unit-fit-header
+unit-fit: unit-fit-fit
 
 unit-fit-fit:
 	@mkdir -p $(FIT_UNIT_BUILD)
@@ -48,30 +45,3 @@ unit-fit-fit:
 	  fi; \
 	done; \
 	exit $$status
-
-unit-fit-regs:
-	@mkdir -p $(FIT_UNIT_BUILD)
-	@echo "unit-fit: building apv_regs_tb"
-	$(VERILATOR) $(FIT_UNIT_SIM_FLAGS) --top-module apv_regs_tb -Mdir $(FIT_UNIT_BUILD)/regs_tb \
-	  -o Vapv_regs_tb $(REGS_UNIT_RTL) $(FIT_UNIT_DIR)/apv_regs_tb.sv \
-	  > $(FIT_UNIT_BUILD)/regs_tb.build.log
-	+$(call build_model,$(FIT_UNIT_BUILD)/regs_tb,apv_regs_tb,$(UNIT_BUILD)) >> $(FIT_UNIT_BUILD)/regs_tb.build.log
-	@status=0; \
-	for seed in $(FIT_UNIT_SEEDS); do \
-	  echo "unit-fit: apv_regs_tb seed $$seed"; \
-	  $(FIT_UNIT_BUILD)/regs_tb/Vapv_regs_tb +seed=$$seed \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(FIT_UNIT_BUILD)/regs_tb.$$seed.log 2>&1; \
-	  rc=$$?; \
-	  grep -E "^(PASS|FAIL|apv_regs_tb: [0-9]|apv_regs_tb: ERROR)" $(FIT_UNIT_BUILD)/regs_tb.$$seed.log | tail -n 5; \
-	  if [ $$rc -ne 0 ] || ! grep -q "^PASS apv_regs_tb" $(FIT_UNIT_BUILD)/regs_tb.$$seed.log; then \
-	    echo "unit-fit: apv_regs_tb seed $$seed FAILED"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
-
-unit-fit-header:
-	@mkdir -p $(FIT_UNIT_BUILD)
-	@echo "unit-fit: checking sw/apv_regs.h"
-	$(CC) -O2 -std=c99 -Wall -Wextra -pedantic -Werror -Isw $(FIT_UNIT_DIR)/apv_regs_h_test.c \
-	  -o $(FIT_UNIT_BUILD)/apv_regs_h_test
-	$(FIT_UNIT_BUILD)/apv_regs_h_test

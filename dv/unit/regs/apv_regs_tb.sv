@@ -1,8 +1,8 @@
-// Register rules testbench
+// Register block testbench
 
 `timescale 1ns / 1ps
 
-module apv_regs_rules_tb;
+module apv_regs_tb;
   import apv_pkg::*;
 
   parameter int unsigned MAX_WIDTH = 1280;
@@ -81,8 +81,14 @@ module apv_regs_rules_tb;
     COVER_READ_SLVERR,
     COVER_SPLIT_WRITE,
     COVER_RESPONSE_HELD,
+    COVER_ADDRESS_WAITS,
+    COVER_DATA_WAITS,
+    COVER_WRITE_BEHIND_RESPONSE,
+    COVER_READ_BEHIND_RESPONSE,
     COVER_RESET_IN_FLIGHT,
-    COVER_TAKEN_AT_RESET_EDGE,
+    COVER_RESET_BETWEEN_BEATS,
+    COVER_WRITE_AT_RESET_EDGE,
+    COVER_READ_AT_RESET_EDGE,
     COVER_FIRST_CYCLE_ACCESS,
     COVERS
   } cover_e;
@@ -104,8 +110,14 @@ module apv_regs_rules_tb;
       "read answered SLVERR",
       "address and data accepted in different cycles",
       "response held by the master",
+      "second address offered before the data",
+      "second data offered before the address",
+      "write offered while BVALID waits",
+      "read offered while RVALID waits",
       "reset with a transfer in flight",
-      "request taken at the first edge of reset",
+      "reset between the beats of a write",
+      "write taken at the first edge of reset",
+      "read taken at the first edge of reset",
       "access offered in the first cycle after reset"
   };
 
@@ -207,7 +219,7 @@ module apv_regs_rules_tb;
     checks++;
     if (!condition) begin
       errors++;
-      if (errors <= 20) $display("apv_regs_rules_tb: ERROR at cycle %0d: %s", cycle, what);
+      if (errors <= 20) $display("apv_regs_tb: ERROR at cycle %0d: %s", cycle, what);
     end
   endtask
 
@@ -421,7 +433,7 @@ module apv_regs_rules_tb;
         perf_rate  = 25;
       end
       default: begin
-        $display("apv_regs_rules_tb: ERROR unknown profile %s", name);
+        $display("apv_regs_tb: ERROR unknown profile %s", name);
         errors++;
       end
     endcase
@@ -431,6 +443,7 @@ module apv_regs_rules_tb;
   write_t      aw_queue               [$];
   write_t      w_queue                [$];
   read_t       ar_queue               [$];
+  stat_evt_t   event_queue            [$];
   int unsigned writes_open = 0;
   int unsigned reads_open = 0;
   int unsigned aw_accepted = 0;
@@ -544,6 +557,7 @@ module apv_regs_rules_tb;
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
+      event_queue.delete();
       writes_open = 0;
       reads_open  = 0;
       aw_accepted = 0;
@@ -594,6 +608,9 @@ module apv_regs_rules_tb;
         stat <= held_stat;
         link_perf_valid <= held_perf_valid;
         link_perf <= held_perf;
+      end else if (event_queue.size() > 0) begin
+        stat <= event_queue.pop_front();
+        link_perf_valid <= 1'b0;
       end else begin
         stat <= events_on ? random_events(event_rate) : '0;
         link_perf_valid <= perf_on && chance(perf_rate);
@@ -614,6 +631,8 @@ module apv_regs_rules_tb;
   bit                           deposit_due = 1'b0;
   logic           [       31:0] deposit_value = '0;
   bit                           second_after_reset = 1'b0;
+  bit                           write_idle_before = 1'b0;
+  bit                           read_idle_before = 1'b0;
 
   always @(posedge clk) begin : monitor
     bit                    write_done;
@@ -627,11 +646,13 @@ module apv_regs_rules_tb;
     logic           [32:0] sum;
     bit                    clear;
     bit                    irq_before;
+    bit                    write_idle;
+    bit                    read_idle;
     expected_read_t        expected;
     cycle++;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("apv_regs_rules_tb: ERROR cycle watchdog of %0d cycles expired", WATCHDOG_CYCLES);
-      $display("FAIL apv_regs_rules_tb: watchdog");
+      $display("apv_regs_tb: ERROR cycle watchdog of %0d cycles expired", WATCHDOG_CYCLES);
+      $display("FAIL apv_regs_tb: watchdog");
       $finish;
     end
 
@@ -640,13 +661,15 @@ module apv_regs_rules_tb;
       if (reset_before) begin
         check(!awready && !wready && !arready && !bvalid && !rvalid,
               "a ready or valid is high in reset");
-      end else if ((awvalid && awready) || (wvalid && wready) || (arvalid && arready)) begin
-        cover_hits[COVER_TAKEN_AT_RESET_EDGE]++;
+      end else begin
+        if ((awvalid && awready) || (wvalid && wready)) cover_hits[COVER_WRITE_AT_RESET_EDGE]++;
+        if (arvalid && arready) cover_hits[COVER_READ_AT_RESET_EDGE]++;
       end
       if (ref_known && (read_expected.size() > 0 || write_expected.size() > 0 ||
                         aw_seen.size() > 0 || w_seen.size() > 0)) begin
         cover_hits[COVER_RESET_IN_FLIGHT]++;
       end
+      if (aw_seen.size() > 0 || w_seen.size() > 0) cover_hits[COVER_RESET_BETWEEN_BEATS]++;
       read_expected.delete();
       write_expected.delete();
       aw_seen.delete();
@@ -655,6 +678,8 @@ module apv_regs_rules_tb;
       reference_reset();
       reset_before = 1'b1;
       second_after_reset = 1'b0;
+      write_idle_before = 1'b0;
+      read_idle_before = 1'b0;
       live_before = live_tracks;
     end else if (ref_known) begin
       // Readies stay low in the first cycle after reset and are high from the second
@@ -666,6 +691,38 @@ module apv_regs_rules_tb;
         check(awready && wready && arready, "a ready is low in the second cycle after reset");
       end
       second_after_reset = reset_before;
+
+      // One write and one read at a time
+      write_idle = !bvalid && aw_seen.size() == 0 && w_seen.size() == 0 && !response_due;
+      read_idle = !rvalid && read_expected.size() == 0;
+      if (!reset_before) begin
+        if (bvalid && !bready) begin
+          check(!awready && !wready, "a write beat is ready while BVALID waits");
+          if (awvalid || wvalid) cover_hits[COVER_WRITE_BEHIND_RESPONSE]++;
+        end
+        if (rvalid && !rready) begin
+          check(!arready, "ARREADY is high while RVALID waits");
+          if (arvalid) cover_hits[COVER_READ_BEHIND_RESPONSE]++;
+        end
+        if (aw_seen.size() > 0) begin
+          check(!awready, "AWREADY is high while an accepted address waits for its data");
+          if (awvalid) cover_hits[COVER_ADDRESS_WAITS]++;
+        end
+        if (w_seen.size() > 0) begin
+          check(!wready, "WREADY is high while an accepted data beat waits for its address");
+          if (wvalid) cover_hits[COVER_DATA_WAITS]++;
+        end
+        check(!bvalid || write_expected.size() > 0, "BVALID is high with no write open");
+        check(!rvalid || read_expected.size() > 0, "RVALID is high with no read open");
+
+        // A channel that has been idle for a whole cycle is ready
+        if (write_idle && write_idle_before) begin
+          check(awready && wready, "a write ready is low on an idle bus");
+        end
+        if (read_idle && read_idle_before) check(arready, "ARREADY is low on an idle bus");
+      end
+      write_idle_before = write_idle;
+      read_idle_before  = read_idle;
 
       // Outputs driven from the registers of this cycle
       check(irq == |(ref_status & ref_enable), $sformatf(
@@ -819,7 +876,7 @@ module apv_regs_rules_tb;
   ))
   else begin
     errors++;
-    $display("apv_regs_rules_tb: ERROR at cycle %0d: BVALID or BRESP changed before BREADY", cycle);
+    $display("apv_regs_tb: ERROR at cycle %0d: BVALID or BRESP changed before BREADY", cycle);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
@@ -829,7 +886,7 @@ module apv_regs_rules_tb;
   ))
   else begin
     errors++;
-    $display("apv_regs_rules_tb: ERROR at cycle %0d: RVALID, RDATA or RRESP changed before RREADY",
+    $display("apv_regs_tb: ERROR at cycle %0d: RVALID, RDATA or RRESP changed before RREADY",
              cycle);
   end
 
@@ -846,6 +903,25 @@ module apv_regs_rules_tb;
     writes_open++;
   endtask
 
+  // Single beats of a write, for tests that split its address and data
+  task automatic queue_address(logic [7:0] addr, bit immediate = 1'b0);
+    write_t request;
+    request.addr = addr;
+    request.data = '0;
+    request.strb = '0;
+    request.immediate = immediate;
+    aw_queue.push_back(request);
+  endtask
+
+  task automatic queue_data(logic [31:0] data, logic [3:0] strb, bit immediate = 1'b0);
+    write_t request;
+    request.addr = '0;
+    request.data = data;
+    request.strb = strb;
+    request.immediate = immediate;
+    w_queue.push_back(request);
+  endtask
+
   task automatic queue_read(logic [7:0] addr, bit immediate = 1'b0);
     read_t request;
     request.addr = addr;
@@ -858,12 +934,13 @@ module apv_regs_rules_tb;
     int unsigned waited = 0;
     @(negedge clk);
     while (aw_queue.size() > 0 || w_queue.size() > 0 || ar_queue.size() > 0 || writes_open > 0 ||
-           reads_open > 0 || reset_cycles_left > 0 || hold_mode != HOLD_NONE) begin
+           reads_open > 0 || reset_cycles_left > 0 || hold_mode != HOLD_NONE ||
+           event_queue.size() > 0) begin
       @(negedge clk);
       waited++;
       if (waited > 20000) begin
-        $display("apv_regs_rules_tb: ERROR bus did not go idle in 20000 cycles");
-        $display("FAIL apv_regs_rules_tb: bus hang");
+        $display("apv_regs_tb: ERROR bus did not go idle in 20000 cycles");
+        $display("FAIL apv_regs_tb: bus hang");
         $finish;
       end
     end
@@ -891,6 +968,26 @@ module apv_regs_rules_tb;
     for (int offset = ADDR_LINK_CYCLES; offset <= ADDR_LINK_MAX; offset += 4) read_reg(8'(offset));
     read_reg(ADDR_IRQ_STATUS);
     wait_idle();
+  endtask
+
+  // Drive events for one cycle each, on an idle bus
+  task automatic pulse_events(stat_evt_t value, int unsigned cycles = 1);
+    wait_idle();
+    @(negedge clk);
+    repeat (cycles) event_queue.push_back(value);
+    wait_idle();
+  endtask
+
+  // Set status bits through their events
+  task automatic raise_status(logic [4:0] bits);
+    stat_evt_t value;
+    value             = '0;
+    value.batch_done  = bits[0];
+    value.drop_fifo   = bits[1] ? 2'd1 : 2'd0;
+    value.late        = bits[2];
+    value.input_error = bits[3];
+    value.acct_lost   = bits[4];
+    pulse_events(value);
   endtask
 
   // Hold events from the next cycle until the write completes
@@ -987,14 +1084,15 @@ module apv_regs_rules_tb;
 
   initial begin
     int unsigned seed;
-    stat_evt_t   value;
-    link_perf_t  perf;
+    stat_evt_t value;
+    link_perf_t perf;
+    logic [4:0] status;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("profile=%s", profile)) profile = "steady_host";
     void'($urandom(seed));
     set_profile(profile);
     foreach (cover_hits[i]) cover_hits[i] = 0;
-    $display("apv_regs_rules_tb: profile %s, seed %0d", profile, seed);
+    $display("apv_regs_tb: profile %s, seed %0d", profile, seed);
 
     // Leave the reset of time zero, then access in the first cycle after it
     while (reset_cycles_left > 0) @(negedge clk);
@@ -1002,10 +1100,10 @@ module apv_regs_rules_tb;
     queue_read(ADDR_GEOM1, 1'b1);
     wait_idle();
 
-    $display("apv_regs_rules_tb: reset values and the whole address space");
+    $display("apv_regs_tb: reset values and the whole address space");
     read_all();
 
-    $display("apv_regs_rules_tb: geometry corrections");
+    $display("apv_regs_tb: geometry corrections");
     for (int i = 0; i < 2048; i++) begin
       write_reg(ADDR_GEOM0 | 8'($urandom_range(0, 3)), {
                 5'($urandom), 11'((i * 613) % 2048), 5'($urandom), 11'(i)}, 4'hF);
@@ -1014,7 +1112,7 @@ module apv_regs_rules_tb;
     end
     read_all();
 
-    $display("apv_regs_rules_tb: radius and candidate corrections");
+    $display("apv_regs_tb: radius and candidate corrections");
     for (int code = 0; code < 128; code++) begin
       write_reg(ADDR_LINK0, {
                 9'($urandom),
@@ -1036,7 +1134,38 @@ module apv_regs_rules_tb;
     end
     read_all();
 
-    $display("apv_regs_rules_tb: random traffic with events and resets");
+    $display("apv_regs_tb: second address or data beat before the first write completes");
+    for (int order = 0; order < 2; order++) begin
+      wait_idle();
+      @(negedge clk);
+      writes_open += 2;
+      if (order == 0) begin
+        queue_address(ADDR_GEOM1, 1'b1);
+        queue_address(ADDR_CTRL, 1'b1);
+      end else begin
+        queue_data(32'h2AA, 4'hF, 1'b1);
+        queue_data(32'h1, 4'hF, 1'b1);
+      end
+      repeat (6) @(negedge clk);
+      if (order == 0) begin
+        queue_data(32'h155, 4'hF, 1'b1);
+        queue_data(32'h1, 4'hF, 1'b1);
+      end else begin
+        queue_address(ADDR_GEOM1, 1'b1);
+        queue_address(ADDR_CTRL, 1'b1);
+      end
+      read_all();
+    end
+
+    $display("apv_regs_tb: writes to read-only registers");
+    read_with_events(ADDR_LINK_CYCLES, every_event(), 1'b1);
+    for (int offset = 8'h40; offset <= ADDR_STAT_ACCT_LOST; offset += 4) begin
+      write_reg(8'(offset), 32'hFFFF_FFFF);
+    end
+    write_reg(ADDR_ID, 32'h0);
+    read_all();
+
+    $display("apv_regs_tb: random traffic with events and resets");
     events_on = 1'b1;
     perf_on   = 1'b1;
     write_reg(ADDR_IRQ_ENABLE, 32'h1F);
@@ -1046,7 +1175,7 @@ module apv_regs_rules_tb;
     join
     read_all();
 
-    $display("apv_regs_rules_tb: events in the cycle of a clearing write");
+    $display("apv_regs_tb: events in the cycle of a clearing write");
     events_on = 1'b0;
     perf_on   = 1'b0;
     wait_idle();
@@ -1081,7 +1210,59 @@ module apv_regs_rules_tb;
     write_with_events(ADDR_STAT_CLEAR, 32'h1, 4'hF, every_event(), 1'b1);
     read_counters();
 
-    $display("apv_regs_rules_tb: reads in the cycle of their own event");
+    $display("apv_regs_tb: each event alone");
+    for (int field = 0; field < 13; field++) begin
+      write_reg(ADDR_IRQ_STATUS, 32'h1F);
+      value = '0;
+      case (field)
+        0: value.frame = 1'b1;
+        1: value.peaks = 2'($urandom_range(1, 3));
+        2: value.born = 1'b1;
+        3: value.ended = 1'b1;
+        4: value.drop_fifo = 2'($urandom_range(1, 3));
+        5: value.drop_cap = 1'b1;
+        6: value.drop_unlinked = 1'b1;
+        7: value.drop_table = 1'b1;
+        8: value.late = 1'b1;
+        9: value.input_error = 1'b1;
+        10: value.drop_late = 1'b1;
+        11: value.acct_lost = 1'b1;
+        default: value.batch_done = 1'b1;
+      endcase
+      pulse_events(value);
+      read_counters();
+    end
+
+    $display("apv_regs_tb: status clears by byte strobe");
+    raise_status(5'h1F);
+    write_reg(ADDR_IRQ_STATUS, 32'h15, 4'h1);
+    read_reg(ADDR_IRQ_STATUS);
+    raise_status(5'h1F);
+    write_reg(ADDR_IRQ_STATUS, 32'hFFFF_FF1F, 4'hE);
+    read_reg(ADDR_IRQ_STATUS);
+    write_reg(ADDR_IRQ_STATUS, 32'h1F, 4'h0);
+    read_reg(ADDR_IRQ_STATUS);
+
+    $display("apv_regs_tb: STAT_CLEAR writes that clear nothing");
+    pulse_events(every_event(), 3);
+    write_reg(ADDR_STAT_CLEAR, 32'h0);
+    write_reg(ADDR_STAT_CLEAR, 32'hFFFF_FFFF, 4'hE);
+    write_reg(ADDR_STAT_CLEAR, 32'hFFFF_FFFE);
+    read_counters();
+    write_reg(ADDR_STAT_CLEAR, 32'h1, 4'h1);
+    read_counters();
+
+    $display("apv_regs_tb: every interrupt enable against each status");
+    for (int pattern = 0; pattern < 7; pattern++) begin
+      status = (pattern < 5) ? 5'(1 << pattern) : (pattern == 5) ? 5'h1F : 5'h0;
+      write_reg(ADDR_IRQ_STATUS, 32'h1F);
+      if (status != 5'h0) raise_status(status);
+      for (int enable = 0; enable < 32; enable++) write_reg(ADDR_IRQ_ENABLE, 32'(enable));
+      read_reg(ADDR_IRQ_STATUS);
+      wait_idle();
+    end
+
+    $display("apv_regs_tb: reads in the cycle of their own event");
     for (int i = 0; i < COUNTERS; i++) begin
       read_with_events(COUNTER_ADDR[i], every_event());
       read_with_events(COUNTER_ADDR[i], random_events(50));
@@ -1092,7 +1273,7 @@ module apv_regs_rules_tb;
     read_with_events(ADDR_IRQ_STATUS, every_event());
     read_counters();
 
-    $display("apv_regs_rules_tb: saturation at the top");
+    $display("apv_regs_tb: saturation at the top");
     deposit_counters(32'hFFFF_FFF0);
     events_on = 1'b1;
     for (int i = 0; i < 30; i++) begin
@@ -1110,7 +1291,7 @@ module apv_regs_rules_tb;
     write_with_events(ADDR_STAT_CLEAR, 32'h1, 4'h1, every_event());
     read_counters();
 
-    $display("apv_regs_rules_tb: linking figures at the top");
+    $display("apv_regs_tb: linking figures at the top");
     perf.cycles = COUNT_TOP;
     perf.search = COUNT_TOP;
     perf.coast  = COUNT_TOP;
@@ -1131,7 +1312,7 @@ module apv_regs_rules_tb;
     write_with_events(ADDR_STAT_CLEAR, 32'h1, 4'h1, '0, 1'b1);
     read_counters();
 
-    $display("apv_regs_rules_tb: reset with transfers in flight");
+    $display("apv_regs_tb: reset with transfers in flight");
     events_on = 1'b1;
     perf_on   = 1'b1;
     for (int i = 0; i < 8; i++) begin
@@ -1146,15 +1327,42 @@ module apv_regs_rules_tb;
       read_all();
     end
 
-    // Offer a read in the first cycle of reset, taken at its edge and never answered
+    $display("apv_regs_tb: reset between the beats of a write");
+    for (int order = 0; order < 2; order++) begin
+      wait_idle();
+      @(negedge clk);
+      if (order == 0) queue_address(ADDR_GEOM1, 1'b1);
+      else queue_data(32'h2AA, 4'hF, 1'b1);
+      while (aw_queue.size() > 0 || w_queue.size() > 0) @(negedge clk);
+      apply_reset($urandom_range(1, 2), 1'b0);
+
+      // The beat left over from before the reset must not complete a write
+      if (order == 0) queue_data(32'h3FF, 4'hF, 1'b1);
+      else queue_address(ADDR_CTRL, 1'b1);
+      repeat (6) begin
+        @(negedge clk);
+        check(!bvalid, "a write completed from a single beat after reset");
+      end
+      writes_open++;
+      if (order == 0) queue_address(ADDR_GEOM1, 1'b1);
+      else queue_data(32'h1, 4'hF, 1'b1);
+      read_all();
+    end
+
+    // Offer a write and a read in the first cycle of reset, taken at its edge and never answered
     @(negedge clk);
+    queue_write(ADDR_GEOM1, $urandom, 4'hF, 1'b1);
     queue_read(ADDR_ID, 1'b1);
     reset_offer = 1'b1;
     reset_cycles_left = 2;
     wait_idle();
+    repeat (4) begin
+      @(negedge clk);
+      check(!bvalid && !rvalid, "a request taken at the first edge of reset was answered");
+    end
     read_all();
 
-    $display("apv_regs_rules_tb: final read of every register");
+    $display("apv_regs_tb: final read of every register");
     events_on = 1'b0;
     perf_on   = 1'b0;
     wait_idle();
@@ -1165,12 +1373,12 @@ module apv_regs_rules_tb;
     check(!bvalid && !rvalid, "a response is offered with no transfer open");
 
     for (int i = 0; i < COVERS; i++) begin
-      $display("apv_regs_rules_tb: %-46s %0d", COVER_NAME[i], cover_hits[i]);
+      $display("apv_regs_tb: %-46s %0d", COVER_NAME[i], cover_hits[i]);
       check(cover_hits[i] > 0, $sformatf("scenario not reached: %s", COVER_NAME[i]));
     end
-    $display("apv_regs_rules_tb: %0d checks in %0d cycles", checks, cycle);
-    if (errors == 0) $display("PASS apv_regs_rules_tb");
-    else $display("FAIL apv_regs_rules_tb: %0d errors", errors);
+    $display("apv_regs_tb: %0d checks in %0d cycles", checks, cycle);
+    if (errors == 0) $display("PASS apv_regs_tb");
+    else $display("FAIL apv_regs_tb: %0d errors", errors);
     $finish;
   end
 
