@@ -891,19 +891,6 @@ module apv_regs_tb;
   end
 
   // Bus requests, placed on the negative edge so the driver sees them at the next edge
-  task automatic queue_write(logic [7:0] addr, logic [31:0] data, logic [3:0] strb,
-                             bit immediate = 1'b0);
-    write_t request;
-    request.addr = addr;
-    request.data = data;
-    request.strb = strb;
-    request.immediate = immediate;
-    aw_queue.push_back(request);
-    w_queue.push_back(request);
-    writes_open++;
-  endtask
-
-  // Single beats of a write, for tests that split its address and data
   task automatic queue_address(logic [7:0] addr, bit immediate = 1'b0);
     write_t request;
     request.addr = addr;
@@ -920,6 +907,13 @@ module apv_regs_tb;
     request.strb = strb;
     request.immediate = immediate;
     w_queue.push_back(request);
+  endtask
+
+  task automatic queue_write(logic [7:0] addr, logic [31:0] data, logic [3:0] strb,
+                             bit immediate = 1'b0);
+    queue_address(addr, immediate);
+    queue_data(data, strb, immediate);
+    writes_open++;
   endtask
 
   task automatic queue_read(logic [7:0] addr, bit immediate = 1'b0);
