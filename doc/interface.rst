@@ -39,6 +39,8 @@ Port               Dir    Width   Description
 
 The AXI4-Lite port has the usual channels (``awvalid``, ``awready``, ``awaddr``, ``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``, ``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``, ``rvalid``, ``rready``, ``rdata``, ``rresp``). ``awprot`` and ``arprot`` are ignored.
 
+The slave takes one write and one read at a time. Outside reset, ``awready`` is high while no write address is held and no write response waits for ``bready``, and ``wready`` is high while no write data is held and no write response waits. ``arready`` is high while no read response waits for ``rready``. Address and data of a write can arrive in either order or together, and the response follows in the cycle after the second of them is taken.
+
 Sensor stream
 -------------
 
