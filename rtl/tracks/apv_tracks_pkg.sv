@@ -13,6 +13,8 @@ package apv_tracks_pkg;
   localparam int unsigned RUN_ENDS = 4;
   localparam int unsigned OUT_RECORDS = 32;
   localparam int unsigned OUT_MARGIN = 8;
+  localparam int unsigned OUT_HEAD = 4;
+  localparam int unsigned OUT_RAM_DEPTH = 64;
   localparam int unsigned REC_W = 128;
   localparam int unsigned EVT_W = 16;
   localparam logic signed [VEL_W-1:0] VEL_MAX = 11'sd1023;

@@ -7,6 +7,7 @@ TRACKS_UNIT_RTL := \
 	rtl/common/apv_ram_pkg.sv \
 	rtl/common/apv_fifo.sv \
 	rtl/common/apv_ram_sp.sv \
+	rtl/common/apv_ram_1r1w.sv \
 	rtl/tracks/apv_tracks_pkg.sv \
 	rtl/tracks/apv_tracks_out.sv \
 	rtl/tracks/apv_tracks_table.sv \
