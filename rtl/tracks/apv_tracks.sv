@@ -97,7 +97,7 @@ module apv_tracks
   logic                      close_seen;
   logic        [ SLOT_W-1:0] close_slot;
   logic        [FRAME_W-1:0] frame_k;
-  logic        [FRAME_W-1:0] latest;
+  logic        [FRAME_W-1:0] distance;
   logic                      known_k;
   logic                      known_k1;
   logic                      last_k;
@@ -189,7 +189,7 @@ module apv_tracks
       .o_close_seen   (close_seen),
       .o_close_slot   (close_slot),
       .o_frame_k      (frame_k),
-      .o_latest       (latest),
+      .o_distance     (distance),
       .i_known_k      (known_k),
       .i_known_k1     (known_k1),
       .i_last_k       (last_k),
@@ -261,7 +261,7 @@ module apv_tracks
       .i_stop_empty   (i_stop_empty),
       .i_stop_linked  (stop_linked),
       .i_frame_k      (frame_k),
-      .i_latest       (latest),
+      .i_distance     (distance),
       .o_known_k      (known_k),
       .o_known_k1     (known_k1),
       .o_last_k       (last_k),

@@ -18,7 +18,7 @@ module apv_tracks_batch
 
     // Count history look-up for frames k and k+1
     input  logic [FRAME_W-1:0] i_frame_k,
-    input  logic [FRAME_W-1:0] i_latest,
+    input  logic [FRAME_W-1:0] i_distance,
     output logic               o_known_k,
     output logic               o_known_k1,
     output logic               o_last_k,
@@ -85,7 +85,6 @@ module apv_tracks_batch
   logic       [           FRAME_W-1:0] frame_k1;
   logic       [         HISTORY_W-1:0] entry_k;
   logic       [         HISTORY_W-1:0] entry_k1;
-  logic       [           FRAME_W-1:0] distance;
 
   logic       [             EVT_W-1:0] trk_count_r;
   logic       [             EVT_W-1:0] new_count_r;
@@ -136,12 +135,11 @@ module apv_tracks_batch
   assign frame_k1 = i_frame_k + 1'b1;
   assign entry_k = i_frame_k[HISTORY_W-1:0];
   assign entry_k1 = frame_k1[HISTORY_W-1:0];
-  assign distance = i_latest - i_frame_k;
 
-  assign o_known_k = history_valid_r[entry_k] && !distance[FRAME_W-1] &&
-      (distance < FRAME_W'(HISTORY));
-  assign o_known_k1 = history_valid_r[entry_k1] && !distance[FRAME_W-1] && (distance != '0) &&
-      (distance <= FRAME_W'(HISTORY));
+  assign o_known_k = history_valid_r[entry_k] && !i_distance[FRAME_W-1] &&
+      (i_distance < FRAME_W'(HISTORY));
+  assign o_known_k1 = history_valid_r[entry_k1] && !i_distance[FRAME_W-1] && (i_distance != '0) &&
+      (i_distance <= FRAME_W'(HISTORY));
 
   // Mark the last frame of a run in its history entry, so that every run end is kept as long as
   // the counts of its frame. A close in the same cycle clears the entry's old mark first.

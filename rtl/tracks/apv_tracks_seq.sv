@@ -19,7 +19,7 @@ module apv_tracks_seq
     output logic               o_close_seen,
     output logic [ SLOT_W-1:0] o_close_slot,
     output logic [FRAME_W-1:0] o_frame_k,
-    output logic [FRAME_W-1:0] o_latest,
+    output logic [FRAME_W-1:0] o_distance,
     input  logic               i_known_k,
     input  logic               i_known_k1,
     input  logic               i_last_k,
@@ -125,6 +125,7 @@ module apv_tracks_seq
   logic        [ FRAME_W-1:0] next_k_nxt;
   logic        [ FRAME_W-1:0] latest_r;
   logic        [ FRAME_W-1:0] latest_nxt;
+  logic        [ FRAME_W-1:0] distance_r;
   logic                       close_seen_r;
   logic        [  SLOT_W-1:0] close_slot_r;
   logic                       late_r;
@@ -202,7 +203,7 @@ module apv_tracks_seq
   assign slot_k = next_k_r[SLOT_W-1:0];
   assign slot_k1 = frame_k1[SLOT_W-1:0];
   assign slot_k2 = frame_k2[SLOT_W-1:0];
-  assign distance = latest_r - next_k_r;
+  assign distance = distance_r;
 
   // Frames after the last frame of a run are empty
   assign empty_k1 = i_last_k;
@@ -542,6 +543,7 @@ module apv_tracks_seq
       first_r <= 1'b0;
       next_k_r <= '0;
       latest_r <= '0;
+      distance_r <= '0;
       close_seen_r <= 1'b0;
       close_slot_r <= '0;
       late_r <= 1'b0;
@@ -575,6 +577,7 @@ module apv_tracks_seq
       first_r <= first_nxt;
       next_k_r <= next_k_nxt;
       latest_r <= latest_nxt;
+      distance_r <= latest_nxt - next_k_nxt;
       close_seen_r <= i_close_valid;
       close_slot_r <= i_close_slot;
       late_r <= late_nxt;
@@ -633,7 +636,7 @@ module apv_tracks_seq
   assign o_close_slot = close_slot_r;
   assign o_frame_k = next_k_r;
   assign o_stop_linked = (state_r == SEQ_FINISH) && (state_nxt == SEQ_IDLE) && !first_r && stop_r;
-  assign o_latest = latest_r;
+  assign o_distance = distance_r;
   assign o_idle = state_r == SEQ_IDLE;
   assign o_link_start = may_first || may_start;
   assign o_link_timed = (state_r != SEQ_IDLE) && (state_r != SEQ_FINISH);
@@ -673,6 +676,10 @@ module apv_tracks_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == SEQ_FIRST) && reopened |-> o_walk_stop ##1 late_r)
   else $error("apv_tracks_seq reopened slot did not stop the first-frame pass");
+
+  a_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) distance_r == latest_r - next_k_r)
+  else $error("apv_tracks_seq frame distance register out of step");
 
   // The count history and the deadline both assume that frames close in number order
   a_close_in_order :
