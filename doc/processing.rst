@@ -137,6 +137,8 @@ If frame k+3 closes first, linking k issues no further search. Claims already ap
 
 A linking whose frame k+1 or k+2 has been overwritten in the store when it starts is skipped. It reads nothing from the store, every live track ends with END reason late in slot order, the particles stored for frame k+1 are counted as late link drops of frame k+1, and its EOB has the late and skipped bits set. If the slot of frame k+1 is reopened for writing while the update pass still walks it, which needs a host stall of several frames, the walk stops there and the particles it has not reported are late link drops of frame k+1. Where the walk stops depends on cycle timing, but it reports a particle only when the particle's record was read from the store before the reopen. Every track that holds one of those particles then ends with END reason late, in slot order, after the TRK and NEW records of the walk. If the slot is reopened before the update pass starts, the linking is given up like a skipped one: every live track ends late and every particle of frame k+1 is a late drop, but the EOB has only the late bit. A track that already coasted in the coast and end pass of that linking ends with its coasted position and age.
 
+Records wait for the host in an output FIFO of 32 records, held in two register files behind a head of four records in flops. The stream carries one beat a cycle while records are waiting and the host takes them. Every pass that writes records, and the EOB of a batch, goes on only while at most 24 records wait, so host back-pressure stalls phases 2 and 3, and a long stall can make a later linking late or skipped. The claim rounds never wait for the host.
+
 The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it. Phase 1 includes the cycle in which round 3 finishes, so a deadline in that cycle sets the late bit although every search has finished, and the batch then has no late END record.
 
 The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 for both, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
