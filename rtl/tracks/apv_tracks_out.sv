@@ -58,11 +58,12 @@ module apv_tracks_out
   // Records go straight to the head while the RAM holds none and has no read in flight, so that
   // the head shows every record in the same cycle as a flop FIFO would
   assign direct = i_push && (stored_r == '0) && (flight_r == '0) && !head_full;
-  assign ram_write = i_push && !direct;
 
-  // Read ahead while the head has room for every answer in flight
+  // Read ahead while the head has room for every answer in flight. Both RAM ports are gated by
+  // reset because the pointers hold random values until the first reset edge.
   assign flight_count = 2'(flight_r[0]) + 2'(flight_r[1]);
-  assign ram_read = (stored_r != '0) && ((32'(head_count) + 32'(flight_count)) < HEAD);
+  assign ram_read = i_rst_n && (stored_r != '0) && ((32'(head_count) + 32'(flight_count)) < HEAD);
+  assign ram_write = i_rst_n && i_push && !direct;
 
   // Keep the records in two 64x64 register files. The wrapper keeps an array of 4,096 bits or
   // fewer in flops, so the RAM is twice as deep as the FIFO needs.
