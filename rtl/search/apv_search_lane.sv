@@ -62,6 +62,7 @@ module apv_search_lane
   logic        [   CONTEXTS-1:0]                                  compute_request;
   logic        [   CONTEXTS-1:0]                                  finish_request;
   logic                                                           free_valid;
+  logic                                                           job_ready_r;
   logic        [    INDEX_W-1:0]                                  free_index;
   logic                                                           accept;
 
@@ -169,8 +170,23 @@ module apv_search_lane
     end
   end
 
-  assign o_job_ready = free_valid;
-  assign accept      = i_job_valid && free_valid;
+  assign accept = i_job_valid && free_valid;
+
+  // Send the ready from a flop, set when some context will be free
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ready_r <= 1'b1;
+    end else begin
+      job_ready_r <= 1'b0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (walk_nxt[c].state == CTX_FREE) begin
+          job_ready_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_job_ready = job_ready_r;
 
   // Reserve a queue place for every record read, so that two ports can never overfill it
   always_comb begin
@@ -452,16 +468,25 @@ module apv_search_lane
   assign update_index = update.ctx[INDEX_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    if (update_valid && update.insert) begin
-      for (int slot = CAND_N - 1; slot >= 1; slot--) begin
-        if (slot > int'(update.position)) begin
-          cand_r[update_index][slot] <= cand_r[update_index][slot-1];
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (update_valid && update.insert && update_index == INDEX_W'(c)) begin
+        for (int slot = CAND_N - 1; slot >= 1; slot--) begin
+          if (slot > int'(update.position)) begin
+            cand_r[c][slot] <= cand_r[c][slot-1];
+          end
+        end
+        for (int slot = 0; slot < CAND_N; slot++) begin
+          if (slot == int'(update.position)) begin
+            cand_r[c][slot] <= update.fresh;
+          end
         end
       end
-      cand_r[update_index][update.position] <= update.fresh;
-    end
-    if (update_valid && update.match) begin
-      cost_r[update_index][update.slot] <= update.cost;
+      for (int slot = 0; slot < TRACK_CANDS; slot++) begin
+        if (update_valid && update.match && update_index == INDEX_W'(c)
+            && slot == int'(update.slot)) begin
+          cost_r[c][slot] <= update.cost;
+        end
+      end
     end
   end
 
@@ -470,8 +495,13 @@ module apv_search_lane
     for (int c = 0; c < CONTEXTS; c++) begin
       if (accept && free_index == INDEX_W'(c)) begin
         matched_r[c] <= '0;
-      end else if (update_valid && update.match && update_index == INDEX_W'(c)) begin
-        matched_r[c][update.sel] <= 1'b1;
+      end else begin
+        for (int slot = 0; slot < CAND_N; slot++) begin
+          if (update_valid && update.match && update_index == INDEX_W'(c)
+              && slot == int'(update.sel)) begin
+            matched_r[c][slot] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -647,6 +677,10 @@ module apv_search_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserved_r <= RESERVE_W'(RECORD_QUEUE_DEPTH))
   else $error("apv_search_lane more record reads reserved than queue places");
+
+  a_ready_from_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_ready == free_valid)
+  else $error("apv_search_lane ready flop disagrees with the free contexts");
 
   a_job_lands_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,11 +6,11 @@ package apv_search_pkg;
 
   // Lane and context sizes
   localparam int unsigned SEARCH_LANES = 2;
-  localparam int unsigned SEARCH_CONTEXTS = 12;
+  localparam int unsigned SEARCH_CONTEXTS = 8;
   localparam int unsigned LANE_PORTS = 2;
   localparam int unsigned SEARCH_STORE_PORTS = SEARCH_LANES * LANE_PORTS;
   localparam int unsigned RECORD_QUEUE_DEPTH = 8;
-  localparam int unsigned CTX_W = 4;
+  localparam int unsigned CTX_W = $clog2(SEARCH_CONTEXTS);
   localparam int unsigned TRACK_CANDS = 4;
   localparam int unsigned CAND_N = ONE_POINT_CANDS;
   localparam int unsigned CAND_COUNT_W = $clog2(CAND_N + 1);

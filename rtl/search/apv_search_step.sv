@@ -199,191 +199,189 @@ module apv_search_step
     return updated;
   endfunction
 
+  // Work out the answers and the step once, from the context each addresses
+  walk_t [LANE_PORTS-1:0] responded;
+  walk_t                  computed;
+
+  // Follow the bin lists
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_follow
+    always_comb begin
+      walk_t owner;
+      owner = i_walk_r[i_response_ctx[port]];
+      responded[port] = owner;
+      if (i_response_op[port] == PS_HEAD) begin
+        if (i_ps_rsp[port].head.nonempty) begin
+          responded[port].index = i_ps_rsp[port].head.index;
+          responded[port].state = CTX_REC;
+        end else begin
+          responded[port] = advance_bin(owner);
+        end
+      end else begin
+        if (i_ps_rsp[port].rec.next < owner.index) begin
+          responded[port].index = i_ps_rsp[port].rec.next;
+          responded[port].state = CTX_REC;
+        end else begin
+          responded[port] = advance_bin(owner);
+        end
+      end
+    end
+  end
+
+  // Run one arithmetic or decision step
   always_comb begin
     walk_t owner;
-    walk_t updated;
     logic [RADIUS_W-1:0] radius;
     logic [DIAGONAL_W-1:0] diagonal;
-
-    owner    = '0;
-    updated  = '0;
+    owner    = i_compute_walk;
+    computed = owner;
     radius   = '0;
     diagonal = '0;
+    unique case (owner.state)
+      // A rank at or past max_cand has no candidate, so it needs no walk. The cap is read
+      // here rather than at acceptance, because a job can arrive with a new context.
+      CTX_SETUP: begin
+        if (CAND_COUNT_W'(owner.rank) >= i_track_cap) begin
+          computed.state = CTX_FINISH;
+        end else if (owner.kind == JOB_ESTABLISHED) begin
+          computed.qx     = owner.qx + owner.base_x;
+          computed.qy     = owner.qy + owner.base_y;
+          computed.base_x = owner.qx + (owner.base_x <<< 1);
+          computed.base_y = owner.qy + (owner.base_y <<< 1);
+          computed.state  = CTX_BOX;
+        end else begin
+          computed.base_x = owner.qx;
+          computed.base_y = owner.qy;
+          computed.state  = CTX_BOX;
+        end
+      end
+      CTX_BOX: begin
+        if (owner.phase == PHASE_COST) begin
+          radius   = i_radius2;
+          diagonal = '1;
+        end else if (owner.kind == JOB_ESTABLISHED) begin
+          radius   = i_radius1;
+          diagonal = i_diagonal1;
+        end else begin
+          radius   = i_radius_near;
+          diagonal = i_diagonal_near;
+        end
+        computed = start_walk(owner, radius, diagonal, i_bins_x_last, i_bins_y_last);
+        // Skip the walk of a frame that stands in empty at the end of a run
+        if ((owner.frame == WALK_K1 && i_empty_k1) || (owner.frame == WALK_K2 && i_empty_k2)) begin
+          computed.state = CTX_DRAIN;
+        end
+      end
+      CTX_ROW: begin
+        radius   = (owner.kind == JOB_ESTABLISHED) ? i_radius1 : i_radius_near;
+        computed = start_row(owner, radius, i_bins_x_last);
+      end
+      CTX_DRAIN: begin
+        if (owner.phase == PHASE_COLLECT) begin
+          computed.sel   = '0;
+          computed.state = (owner.count == '0) ? CTX_FINISH : CTX_CAND;
+        end else if (owner.kind == JOB_ESTABLISHED) begin
+          computed = next_near(owner);
+        end else if (i_compute_met) begin
+          // Keep a confirmed near particle, and stop once max_cand are kept
+          computed.kept_sel[owner.kept[TRACK_SEL_W-1:0]] = owner.sel;
+          computed.kept = owner.kept + 1'b1;
+          if (CAND_COUNT_W'(owner.kept) + 1'b1 >= i_track_cap) begin
+            computed.state = CTX_FINISH;
+          end else begin
+            computed = next_near(computed);
+          end
+        end else begin
+          computed = next_near(owner);
+        end
+      end
+      CTX_CAND: begin
+        computed.qx    = owner.base_x + (Q_W'(i_compute_x) <<< 1);
+        computed.qy    = owner.base_y + (Q_W'(i_compute_y) <<< 1);
+        computed.phase = PHASE_COST;
+        computed.frame = WALK_K2;
+        computed.state = (owner.kind == JOB_ESTABLISHED) ? CTX_CAND_ADD : CTX_BOX;
+      end
+      default: begin
+        computed.qx    = owner.qx + Q_W'(i_compute_x);
+        computed.qy    = owner.qy + Q_W'(i_compute_y);
+        computed.state = CTX_BOX;
+      end
+    endcase
+  end
+
+  // Apply the sources to each context in order, the later one winning
+  always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       o_walk_nxt[c] = i_walk_r[c];
-    end
 
-    // Load a new job
-    if (i_accept) begin
-      updated                    = i_walk_r[i_accept_index];
-      updated.state              = CTX_SETUP;
-      updated.kind               = i_job.kind;
-      updated.track              = i_job.track;
-      updated.round              = i_job.round;
-      updated.rank               = i_job.rank;
-      updated.qx                 = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
-      updated.qy                 = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
-      updated.base_x             = Q_W'(i_job.vx);
-      updated.base_y             = Q_W'(i_job.vy);
-      updated.phase              = PHASE_COLLECT;
-      updated.frame              = WALK_K1;
-      updated.count              = '0;
-      updated.sel                = '0;
-      updated.kept               = '0;
-      updated.kept_sel           = '0;
-      o_walk_nxt[i_accept_index] = updated;
-    end
+      // Load a new job
+      if (i_accept && i_accept_index == INDEX_W'(c)) begin
+        o_walk_nxt[c].state    = CTX_SETUP;
+        o_walk_nxt[c].kind     = i_job.kind;
+        o_walk_nxt[c].track    = i_job.track;
+        o_walk_nxt[c].round    = i_job.round;
+        o_walk_nxt[c].rank     = i_job.rank;
+        o_walk_nxt[c].qx       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
+        o_walk_nxt[c].qy       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
+        o_walk_nxt[c].base_x   = Q_W'(i_job.vx);
+        o_walk_nxt[c].base_y   = Q_W'(i_job.vy);
+        o_walk_nxt[c].phase    = PHASE_COLLECT;
+        o_walk_nxt[c].frame    = WALK_K1;
+        o_walk_nxt[c].count    = '0;
+        o_walk_nxt[c].sel      = '0;
+        o_walk_nxt[c].kept     = '0;
+        o_walk_nxt[c].kept_sel = '0;
+      end
 
-    // Wait for the granted requests
-    for (int port = 0; port < LANE_PORTS; port++) begin
-      if (i_issue_take[port]) begin
-        if (i_walk_r[i_issue_index[port]].state == CTX_HEAD) begin
-          o_walk_nxt[i_issue_index[port]].state = CTX_HEAD_WAIT;
-        end else begin
-          o_walk_nxt[i_issue_index[port]].state = CTX_REC_WAIT;
+      // Wait for the granted requests
+      for (int port = 0; port < LANE_PORTS; port++) begin
+        if (i_issue_take[port] && i_issue_index[port] == INDEX_W'(c)) begin
+          o_walk_nxt[c].state = (i_walk_r[c].state == CTX_HEAD) ? CTX_HEAD_WAIT : CTX_REC_WAIT;
         end
       end
-    end
 
-    // Follow the bin lists
-    for (int port = 0; port < LANE_PORTS; port++) begin
-      if (i_response_live[port]) begin
-        owner   = i_walk_r[i_response_ctx[port]];
-        updated = owner;
-        if (i_response_op[port] == PS_HEAD) begin
-          if (i_ps_rsp[port].head.nonempty) begin
-            updated.index = i_ps_rsp[port].head.index;
-            updated.state = CTX_REC;
-          end else begin
-            updated = advance_bin(owner);
-          end
-        end else begin
-          if (i_ps_rsp[port].rec.next < owner.index) begin
-            updated.index = i_ps_rsp[port].rec.next;
-            updated.state = CTX_REC;
-          end else begin
-            updated = advance_bin(owner);
-          end
+      // Take the bin list answers
+      for (int port = 0; port < LANE_PORTS; port++) begin
+        if (i_response_live[port] && i_response_ctx[port] == INDEX_W'(c)) begin
+          o_walk_nxt[c].state = responded[port].state;
+          o_walk_nxt[c].index = responded[port].index;
+          o_walk_nxt[c].bx    = responded[port].bx;
+          o_walk_nxt[c].by    = responded[port].by;
+          o_walk_nxt[c].row   = responded[port].row;
         end
-        o_walk_nxt[i_response_ctx[port]].state = updated.state;
-        o_walk_nxt[i_response_ctx[port]].index = updated.index;
-        o_walk_nxt[i_response_ctx[port]].bx    = updated.bx;
-        o_walk_nxt[i_response_ctx[port]].by    = updated.by;
-        o_walk_nxt[i_response_ctx[port]].row   = updated.row;
       end
-    end
 
-    // Count an inserted candidate
-    if (i_update_valid) begin
-      o_walk_nxt[i_update_index].count = i_update_count;
-    end
+      // Count an inserted candidate
+      if (i_update_valid && i_update_index == INDEX_W'(c)) begin
+        o_walk_nxt[c].count = i_update_count;
+      end
 
-    // Run one arithmetic or decision step
-    if (i_compute_valid) begin
-      owner   = i_compute_walk;
-      updated = owner;
-      unique case (owner.state)
-        // A rank at or past max_cand has no candidate, so it needs no walk. The cap is read
-        // here rather than at acceptance, because a job can arrive with a new context.
-        CTX_SETUP: begin
-          if (CAND_COUNT_W'(owner.rank) >= i_track_cap) begin
-            updated.state = CTX_FINISH;
-          end else if (owner.kind == JOB_ESTABLISHED) begin
-            updated.qx     = owner.qx + owner.base_x;
-            updated.qy     = owner.qy + owner.base_y;
-            updated.base_x = owner.qx + (owner.base_x <<< 1);
-            updated.base_y = owner.qy + (owner.base_y <<< 1);
-            updated.state  = CTX_BOX;
-          end else begin
-            updated.base_x = owner.qx;
-            updated.base_y = owner.qy;
-            updated.state  = CTX_BOX;
-          end
-        end
-        CTX_BOX: begin
-          if (owner.phase == PHASE_COST) begin
-            radius   = i_radius2;
-            diagonal = '1;
-          end else if (owner.kind == JOB_ESTABLISHED) begin
-            radius   = i_radius1;
-            diagonal = i_diagonal1;
-          end else begin
-            radius   = i_radius_near;
-            diagonal = i_diagonal_near;
-          end
-          updated = start_walk(owner, radius, diagonal, i_bins_x_last, i_bins_y_last);
-          // Skip the walk of a frame that stands in empty at the end of a run
-          if ((owner.frame == WALK_K1 && i_empty_k1) || (owner.frame == WALK_K2 && i_empty_k2)) begin
-            updated.state = CTX_DRAIN;
-          end
-        end
-        CTX_ROW: begin
-          radius  = (owner.kind == JOB_ESTABLISHED) ? i_radius1 : i_radius_near;
-          updated = start_row(owner, radius, i_bins_x_last);
-        end
-        CTX_DRAIN: begin
-          if (owner.phase == PHASE_COLLECT) begin
-            updated.sel   = '0;
-            updated.state = (owner.count == '0) ? CTX_FINISH : CTX_CAND;
-          end else if (owner.kind == JOB_ESTABLISHED) begin
-            updated = next_near(owner);
-          end else if (i_compute_met) begin
-            // Keep a confirmed near particle, and stop once max_cand are kept
-            updated.kept_sel[owner.kept[TRACK_SEL_W-1:0]] = owner.sel;
-            updated.kept = owner.kept + 1'b1;
-            if (CAND_COUNT_W'(owner.kept) + 1'b1 >= i_track_cap) begin
-              updated.state = CTX_FINISH;
-            end else begin
-              updated = next_near(updated);
-            end
-          end else begin
-            updated = next_near(owner);
-          end
-        end
-        CTX_CAND: begin
-          updated.qx    = owner.base_x + (Q_W'(i_compute_x) <<< 1);
-          updated.qy    = owner.base_y + (Q_W'(i_compute_y) <<< 1);
-          updated.phase = PHASE_COST;
-          updated.frame = WALK_K2;
-          updated.state = (owner.kind == JOB_ESTABLISHED) ? CTX_CAND_ADD : CTX_BOX;
-        end
-        default: begin
-          updated.qx    = owner.qx + Q_W'(i_compute_x);
-          updated.qy    = owner.qy + Q_W'(i_compute_y);
-          updated.state = CTX_BOX;
-        end
-      endcase
       // Write back only the fields a step can change
-      o_walk_nxt[i_compute_index].state       = updated.state;
-      o_walk_nxt[i_compute_index].qx          = updated.qx;
-      o_walk_nxt[i_compute_index].qy          = updated.qy;
-      o_walk_nxt[i_compute_index].base_x      = updated.base_x;
-      o_walk_nxt[i_compute_index].base_y      = updated.base_y;
-      o_walk_nxt[i_compute_index].phase       = updated.phase;
-      o_walk_nxt[i_compute_index].frame       = updated.frame;
-      o_walk_nxt[i_compute_index].bx          = updated.bx;
-      o_walk_nxt[i_compute_index].by          = updated.by;
-      o_walk_nxt[i_compute_index].bx_lo       = updated.bx_lo;
-      o_walk_nxt[i_compute_index].bx_hi       = updated.bx_hi;
-      o_walk_nxt[i_compute_index].by_hi       = updated.by_hi;
-      o_walk_nxt[i_compute_index].row         = updated.row;
-      o_walk_nxt[i_compute_index].half_above2 = updated.half_above2;
-      o_walk_nxt[i_compute_index].half_above1 = updated.half_above1;
-      o_walk_nxt[i_compute_index].half_below1 = updated.half_below1;
-      o_walk_nxt[i_compute_index].half_below2 = updated.half_below2;
-      o_walk_nxt[i_compute_index].sel         = updated.sel;
-      o_walk_nxt[i_compute_index].kept        = updated.kept;
-      o_walk_nxt[i_compute_index].kept_sel    = updated.kept_sel;
-    end
+      if (i_compute_valid && i_compute_index == INDEX_W'(c)) begin
+        o_walk_nxt[c].state       = computed.state;
+        o_walk_nxt[c].qx          = computed.qx;
+        o_walk_nxt[c].qy          = computed.qy;
+        o_walk_nxt[c].base_x      = computed.base_x;
+        o_walk_nxt[c].base_y      = computed.base_y;
+        o_walk_nxt[c].phase       = computed.phase;
+        o_walk_nxt[c].frame       = computed.frame;
+        o_walk_nxt[c].bx          = computed.bx;
+        o_walk_nxt[c].by          = computed.by;
+        o_walk_nxt[c].bx_lo       = computed.bx_lo;
+        o_walk_nxt[c].bx_hi       = computed.bx_hi;
+        o_walk_nxt[c].by_hi       = computed.by_hi;
+        o_walk_nxt[c].row         = computed.row;
+        o_walk_nxt[c].half_above2 = computed.half_above2;
+        o_walk_nxt[c].half_above1 = computed.half_above1;
+        o_walk_nxt[c].half_below1 = computed.half_below1;
+        o_walk_nxt[c].half_below2 = computed.half_below2;
+        o_walk_nxt[c].sel         = computed.sel;
+        o_walk_nxt[c].kept        = computed.kept;
+        o_walk_nxt[c].kept_sel    = computed.kept_sel;
+      end
 
-    // Release a context once ranking has its result
-    if (i_finish_take) begin
-      o_walk_nxt[i_finish_index].state = CTX_FREE;
-    end
-
-    // Drop every job at once
-    if (i_abort) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
+      // Release a context once ranking has its result, or drop every job at once
+      if ((i_finish_take && i_finish_index == INDEX_W'(c)) || i_abort) begin
         o_walk_nxt[c].state = CTX_FREE;
       end
     end

@@ -50,6 +50,7 @@ module apv_search_tb #(
     bit          rotating;
     bit          directed;
     bit          measure;
+    bit          fill;
   } scenario_t;
 
   // Expected claim of one job
@@ -127,11 +128,16 @@ module apv_search_tb #(
   localparam int unsigned STORE_OUTSTANDING = LATENCY + 1;
   logic    [PS_LANES-1:0] offer_ready_r;
   int                     conflict_turn_r;
-  ps_rsp_t                answer_data     [PS_LANES][$];
-  longint                 answer_due      [PS_LANES][$];
+  ps_rsp_t                answer_data       [PS_LANES][$];
+  longint                 answer_due        [PS_LANES][$];
   logic    [PS_LANES-1:0] rsp_valid_r;
   ps_rsp_t [PS_LANES-1:0] rsp_data_r;
   longint                 late_answers;
+
+  // Cycles with a job on offer and no free context in either lane, and late answers in them
+  longint                 full_cycles;
+  longint                 full_late_answers;
+  bit                     primed;
 
   apv_search #(
       .CONTEXTS(CONTEXTS)
@@ -839,6 +845,7 @@ module apv_search_tb #(
         if (pct_hit(scene.store_wait_pct) != 0) begin
           due += $urandom_range(3, 1);
           late_answers++;
+          if (primed && job_valid && !job_ready) full_late_answers++;
         end
         answer_data[lane].push_back(data);
         answer_due[lane].push_back(due);
@@ -859,6 +866,9 @@ module apv_search_tb #(
       end
     end
     conflict_turn_r <= (conflict_turn_r + 1) % PS_LANES;
+    if (rst_n && primed && job_valid && !job_ready) begin
+      full_cycles++;
+    end
     if (rst_n && (ps_req_valid & offer_ready_r & ~ps_req_ready) != '0) begin
       conflict_cycles++;
     end
@@ -878,6 +888,7 @@ module apv_search_tb #(
     // A job taken in an abort cycle is dropped inside the unit
     if (rst_n && !abort && job_valid && job_ready) begin
       jobs_accepted++;
+      primed = 1'b1;
       if (first_job_cycle < 0) first_job_cycle = cycle;
       if (job.kind == JOB_ESTABLISHED) begin
         claim_exp[int'(job.track)] = expect_established(job);
@@ -965,6 +976,16 @@ module apv_search_tb #(
     end
   end
 
+  // Report the verdict of the run and stop
+  task automatic finish_run();
+    if (errors == 0) begin
+      $display("apv_search_tb: PASS");
+    end else begin
+      $display("apv_search_tb: FAIL, %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   // Run one scenario to the end
   task automatic run_scenario(input scenario_t setting);
     longint start_cycle;
@@ -996,6 +1017,9 @@ module apv_search_tb #(
     dropped           = 0;
     conflict_cycles   = 0;
     late_answers      = 0;
+    full_cycles       = 0;
+    full_late_answers = 0;
+    primed            = 1'b0;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       reads[lane]       = 0;
       busy_cycles[lane] = 0;
@@ -1083,6 +1107,12 @@ module apv_search_tb #(
         "[%0d] scenario %s: reads head %0d rec %0d, port requests held %0d/%0d/%0d/%0d cycles, %0d conflict cycles, %0d late answers",
         cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], busy_cycles[0], busy_cycles[1],
         busy_cycles[2], busy_cycles[3], conflict_cycles, late_answers);
+    if (scene.fill) begin
+      $display("[%0d] scenario %s: every context busy in %0d cycles, %0d late answers among them",
+               cycle, scene.name, full_cycles, full_late_answers);
+      if (full_cycles == 0) fail("no cycle had every context of both lanes busy");
+      if (full_late_answers == 0) fail("no late store answer while every context was busy");
+    end
     if (scene.measure && first_job_cycle >= 0) begin
       span = last_result_cycle - first_job_cycle + 1;
       $display(
@@ -1125,6 +1155,7 @@ module apv_search_tb #(
     s.rotating         = 1'b0;
     s.directed         = 1'b0;
     s.measure          = 1'b0;
+    s.fill             = 1'b0;
     return s;
   endfunction
 
@@ -1156,6 +1187,8 @@ module apv_search_tb #(
 
   initial begin
     scenario_t s;
+    string     run;
+    if (!$value$plusargs("run=%s", run)) run = "main";
     errors          = 0;
     cycle           = 0;
     reset_cycles    = 0;
@@ -1169,10 +1202,36 @@ module apv_search_tb #(
     claim_ready     = 1'b0;
     conflict_turn_r = 0;
     scene           = base_scenario("reset", 32'd1);
-    $display("apv_search_tb: %0d contexts per lane, store latency %0d", CONTEXTS, LATENCY);
+    $display("apv_search_tb: run %s, %0d contexts per lane, store latency %0d", run, CONTEXTS,
+             LATENCY);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    // Fill every context of both lanes with one-point jobs while the store answers late
+    if (run == "busy_late") begin
+      s                  = base_scenario("busy_late", 32'h0B5F);
+      s.rb               = 7'h24;
+      s.particles        = 400;
+      s.max_disp         = 200;
+      s.noise            = 60;
+      s.r2               = 7'h0F;
+      s.tracks           = 0;
+      s.stray_tracks     = 0;
+      s.one_points       = 300;
+      s.stray_one_points = 60;
+      s.rank_pct         = 30;
+      s.store_ready_pct  = 100;
+      s.store_wait_pct   = 60;
+      s.out_ready_pct    = 25;
+      s.job_pct          = 100;
+      s.fill             = 1'b1;
+      run_scenario(s);
+      finish_run();
+    end else if (run != "main") begin
+      $display("apv_search_tb: FAIL, unknown run %s", run);
+      $finish;
+    end
 
     // Hand-placed one-point cases at rb = 24 pixels, for every max_cand
     for (int cap = 1; cap <= 4; cap++) begin
@@ -1313,12 +1372,7 @@ module apv_search_tb #(
     s.measure         = 1'b0;
     run_scenario(s);
 
-    if (errors == 0) begin
-      $display("apv_search_tb: PASS");
-    end else begin
-      $display("apv_search_tb: FAIL, %0d errors", errors);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule
