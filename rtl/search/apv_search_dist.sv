@@ -22,7 +22,6 @@ module apv_search_dist
     output logic                           o_ahead_valid,
     output logic        [       CTX_W-1:0] o_ahead_ctx,
     output logic        [  CAND_SEL_W-1:0] o_ahead_sel,
-    output logic        [ TRACK_SEL_W-1:0] o_ahead_slot,
     input  keys_t                          i_keys,
     output logic                           o_update_valid,
     output update_t                        o_update,
@@ -101,7 +100,6 @@ module apv_search_dist
   assign o_ahead_valid = valid_r[SUM_STAGE-1];
   assign o_ahead_ctx   = sample_r[SUM_STAGE-1].ctx;
   assign o_ahead_sel   = sample_r[SUM_STAGE-1].sel;
-  assign o_ahead_slot  = sample_r[SUM_STAGE-1].slot;
 
   // Decide where a candidate goes in the sorted list, or whether it meets a continuation
   always_comb begin
@@ -112,6 +110,7 @@ module apv_search_dist
     logic    [CAND_COUNT_W-1:0] position;
     logic                       in_range;
     logic                       in_r2;
+    logic    [      DIST_W-1:0] best;
     summed                    = sample_r[SUM_STAGE];
     update_nxt                = '0;
     update_nxt.ctx            = summed.ctx;
@@ -129,6 +128,8 @@ module apv_search_dist
       limit = i_rb_sq;
       cap   = CAND_COUNT_W'(CAND_N);
     end
+    // A matched slot holds its best continuation in place of its distance
+    best     = i_keys.distance[summed.slot];
     in_range = (dist2_r <= DIST2_W'(limit));
     in_r2    = (dist2_r <= DIST2_W'(i_r2_sq));
     order    = {dist2_r[DIST_W-1:0], summed.index};
@@ -144,7 +145,7 @@ module apv_search_dist
     if (summed.phase == PHASE_COLLECT) begin
       update_nxt.insert = in_range && (position < cap);
     end else begin
-      update_nxt.match = in_r2 && (!i_keys.matched || dist2_r[DIST_W-1:0] < i_keys.cost);
+      update_nxt.match = in_r2 && (!i_keys.matched || dist2_r[DIST_W-1:0] < best);
     end
   end
 

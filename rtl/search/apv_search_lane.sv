@@ -51,94 +51,94 @@ module apv_search_lane
 
   // Walk state and candidate lists, packed so that synthesis keeps them in flops rather than
   // inferring memories wider than the flow takes
-  walk_t       [   CONTEXTS-1:0]                                  walk_r;
-  walk_t       [   CONTEXTS-1:0]                                  walk_nxt;
-  cand_t       [   CONTEXTS-1:0][         CAND_N-1:0]             cand_r;
-  logic        [   CONTEXTS-1:0][         CAND_N-1:0]             matched_r;
-  logic        [   CONTEXTS-1:0][    TRACK_CANDS-1:0][DIST_W-1:0] cost_r;
+  walk_t       [  CONTEXTS-1:0]                      walk_r;
+  walk_t       [  CONTEXTS-1:0]                      walk_nxt;
+  cand_t       [  CONTEXTS-1:0][         CAND_N-1:0] cand_r;
+  logic        [  CONTEXTS-1:0][         CAND_N-1:0] matched_r;
 
   // Contexts by what they wait for
-  logic        [   CONTEXTS-1:0]                                  free_mask;
-  logic        [   CONTEXTS-1:0]                                  compute_request;
-  logic        [   CONTEXTS-1:0]                                  finish_request;
-  logic                                                           free_valid;
-  logic                                                           job_ready_r;
-  logic        [    INDEX_W-1:0]                                  free_index;
-  logic                                                           accept;
+  logic        [  CONTEXTS-1:0]                      free_mask;
+  logic        [  CONTEXTS-1:0]                      compute_request;
+  logic        [  CONTEXTS-1:0]                      finish_request;
+  logic                                              free_valid;
+  logic                                              job_ready_r;
+  logic        [   INDEX_W-1:0]                      free_index;
+  logic                                              accept;
 
   // Store requests, one issue arbiter and one request register per port
-  logic        [ LANE_PORTS-1:0][       CONTEXTS-1:0]             issue_request;
-  logic        [ LANE_PORTS-1:0]                                  issue_valid;
-  logic        [ LANE_PORTS-1:0][        INDEX_W-1:0]             issue_index;
-  logic        [ LANE_PORTS-1:0]                                  issue_take;
-  logic        [ LANE_PORTS-1:0]                                  issue_record;
-  ps_req_t     [ LANE_PORTS-1:0]                                  request;
-  logic        [ LANE_PORTS-1:0]                                  request_valid_r;
-  ps_req_t     [ LANE_PORTS-1:0]                                  request_r;
-  logic        [ LANE_PORTS-1:0][          CTX_W-1:0]             request_ctx_r;
-  logic        [ LANE_PORTS-1:0]                                  request_room;
-  logic        [ LANE_PORTS-1:0]                                  request_sent;
-  logic        [  RESERVE_W-1:0]                                  reserved_r;
-  logic        [  RESERVE_W-1:0]                                  reserved_nxt;
-  logic                                                           record_room;
+  logic        [LANE_PORTS-1:0][       CONTEXTS-1:0] issue_request;
+  logic        [LANE_PORTS-1:0]                      issue_valid;
+  logic        [LANE_PORTS-1:0][        INDEX_W-1:0] issue_index;
+  logic        [LANE_PORTS-1:0]                      issue_take;
+  logic        [LANE_PORTS-1:0]                      issue_record;
+  ps_req_t     [LANE_PORTS-1:0]                      request;
+  logic        [LANE_PORTS-1:0]                      request_valid_r;
+  ps_req_t     [LANE_PORTS-1:0]                      request_r;
+  logic        [LANE_PORTS-1:0][          CTX_W-1:0] request_ctx_r;
+  logic        [LANE_PORTS-1:0]                      request_room;
+  logic        [LANE_PORTS-1:0]                      request_sent;
+  logic        [ RESERVE_W-1:0]                      reserved_r;
+  logic        [ RESERVE_W-1:0]                      reserved_nxt;
+  logic                                              record_room;
 
   // Responses
-  pending_t    [ LANE_PORTS-1:0][PENDING_ENTRIES-1:0]             pending_r;
-  pending_t    [ LANE_PORTS-1:0][PENDING_ENTRIES-1:0]             pending_nxt;
-  pending_t    [ LANE_PORTS-1:0]                                  response;
-  logic        [ LANE_PORTS-1:0][        INDEX_W-1:0]             response_index;
-  logic        [ LANE_PORTS-1:0]                                  response_live;
-  ps_op_e      [ LANE_PORTS-1:0]                                  response_op;
-  logic                                                           pending_any;
+  pending_t    [LANE_PORTS-1:0][PENDING_ENTRIES-1:0] pending_r;
+  pending_t    [LANE_PORTS-1:0][PENDING_ENTRIES-1:0] pending_nxt;
+  pending_t    [LANE_PORTS-1:0]                      response;
+  logic        [LANE_PORTS-1:0][        INDEX_W-1:0] response_index;
+  logic        [LANE_PORTS-1:0]                      response_live;
+  ps_op_e      [LANE_PORTS-1:0]                      response_op;
+  logic                                              pending_any;
 
   // Arithmetic steps
-  logic                                                           compute_valid;
-  logic        [   CONTEXTS-1:0]                                  compute_open;
-  logic                                                           pick_valid;
-  logic        [    INDEX_W-1:0]                                  pick_index;
-  logic                                                           pick_valid_r;
-  logic        [    INDEX_W-1:0]                                  pick_index_r;
-  walk_t                                                          pick_walk_r;
-  logic signed [   OFFSET_W-1:0]                                  pick_x_r;
-  logic signed [   OFFSET_W-1:0]                                  pick_y_r;
-  logic                                                           pick_met_r;
-  logic                                                           finish_valid;
-  logic        [    INDEX_W-1:0]                                  finish_index;
-  logic                                                           finish_take;
+  logic                                              compute_valid;
+  logic        [  CONTEXTS-1:0]                      compute_open;
+  logic                                              pick_valid;
+  logic        [   INDEX_W-1:0]                      pick_index;
+  logic                                              pick_valid_r;
+  logic        [   INDEX_W-1:0]                      pick_index_r;
+  walk_t                                             pick_walk_r;
+  logic signed [  OFFSET_W-1:0]                      pick_x_r;
+  logic signed [  OFFSET_W-1:0]                      pick_y_r;
+  logic                                              pick_met_r;
+  logic        [    PART_W-1:0]                      pick_particle_r;
+  logic                                              keep;
+  logic                                              finish_valid;
+  logic        [   INDEX_W-1:0]                      finish_index;
+  logic                                              finish_take;
 
   // Records and distances
-  logic        [ LANE_PORTS-1:0]                                  record_push;
-  record_t     [ LANE_PORTS-1:0]                                  record;
-  logic                                                           queue_valid;
-  record_t                                                        queue_head;
-  logic        [    INDEX_W-1:0]                                  queue_index;
-  logic                                                           queue_pop;
-  logic        [   CONTEXTS-1:0]                                  queue_busy;
-  logic                                                           sample_valid;
-  sample_t                                                        sample;
-  logic signed [        Q_W-1:0]                                  sample_qx;
-  logic signed [        Q_W-1:0]                                  sample_qy;
-  logic                                                           sample_hazard;
-  logic                                                           update_valid;
-  update_t                                                        update;
-  logic        [    INDEX_W-1:0]                                  update_index;
-  logic        [   CONTEXTS-1:0]                                  dist_busy;
-  logic        [   CONTEXTS-1:0]                                  busy;
-  logic        [            2:1][            CTX_W:0]             recent;
-  logic                                                           ahead_valid;
-  logic        [      CTX_W-1:0]                                  ahead_ctx;
-  logic        [ CAND_SEL_W-1:0]                                  ahead_sel;
-  logic        [TRACK_SEL_W-1:0]                                  ahead_slot;
-  logic        [    INDEX_W-1:0]                                  ahead_index;
-  keys_t                                                          dist_keys_r;
+  logic        [LANE_PORTS-1:0]                      record_push;
+  record_t     [LANE_PORTS-1:0]                      record;
+  logic                                              queue_valid;
+  record_t                                           queue_head;
+  logic        [   INDEX_W-1:0]                      queue_index;
+  logic                                              queue_pop;
+  logic        [  CONTEXTS-1:0]                      queue_busy;
+  logic                                              sample_valid;
+  sample_t                                           sample;
+  logic signed [       Q_W-1:0]                      sample_qx;
+  logic signed [       Q_W-1:0]                      sample_qy;
+  logic                                              sample_hazard;
+  logic                                              update_valid;
+  update_t                                           update;
+  logic        [   INDEX_W-1:0]                      update_index;
+  logic        [  CONTEXTS-1:0]                      dist_busy;
+  logic        [  CONTEXTS-1:0]                      busy;
+  logic        [           2:1][            CTX_W:0] recent;
+  logic                                              ahead_valid;
+  logic        [     CTX_W-1:0]                      ahead_ctx;
+  logic        [CAND_SEL_W-1:0]                      ahead_sel;
+  logic        [   INDEX_W-1:0]                      ahead_index;
+  keys_t                                             dist_keys_r;
 
   // Frame number, geometry and max_cand are used above the lanes
-  logic                                                           unused_ctx;
+  logic                                              unused_ctx;
 
   // Ranking
-  logic                                                           rank_ready;
-  result_t                                                        result;
-  logic                                                           rank_empty;
+  logic                                              rank_ready;
+  result_t                                           result;
+  logic                                              rank_empty;
 
   assign unused_ctx = ^i_ctx;
 
@@ -406,6 +406,7 @@ module apv_search_lane
       pick_x_r    <= cand_r[pick_index][walk_r[pick_index].sel].dx;
       pick_y_r    <= cand_r[pick_index][walk_r[pick_index].sel].dy;
       pick_met_r  <= matched_r[pick_index][walk_r[pick_index].sel];
+      pick_particle_r <= cand_r[pick_index][walk_r[pick_index].sel].index;
     end
   end
 
@@ -441,7 +442,6 @@ module apv_search_lane
       .o_ahead_valid (ahead_valid),
       .o_ahead_ctx   (ahead_ctx),
       .o_ahead_sel   (ahead_sel),
-      .o_ahead_slot  (ahead_slot),
       .i_keys        (dist_keys_r),
       .o_update_valid(update_valid),
       .o_update      (update),
@@ -460,9 +460,13 @@ module apv_search_lane
         dist_keys_r.index[slot]    <= cand_r[ahead_index][slot].index;
       end
       dist_keys_r.matched <= matched_r[ahead_index][ahead_sel];
-      dist_keys_r.cost    <= cost_r[ahead_index][ahead_slot];
     end
   end
+
+  // Move a confirmed near particle of a one-point job to its place among the kept ones. The
+  // places up to the near particle being checked are done with, so nothing is lost.
+  assign keep = compute_valid && pick_walk_r.state == CTX_DRAIN && pick_walk_r.phase == PHASE_COST
+             && pick_walk_r.kind == JOB_ONE_POINT && pick_met_r;
 
   // Insert a near particle in order, or keep a better continuation
   assign update_index = update.ctx[INDEX_W-1:0];
@@ -484,7 +488,10 @@ module apv_search_lane
       for (int slot = 0; slot < TRACK_CANDS; slot++) begin
         if (update_valid && update.match && update_index == INDEX_W'(c)
             && slot == int'(update.slot)) begin
-          cost_r[c][slot] <= update.cost;
+          cand_r[c][slot].distance <= update.cost;
+        end
+        if (keep && pick_index_r == INDEX_W'(c) && slot == int'(pick_walk_r.kept)) begin
+          cand_r[c][slot].index <= pick_particle_r;
         end
       end
     end
@@ -506,8 +513,9 @@ module apv_search_lane
     end
   end
 
-  // Hand the chosen finished context to ranking. A one-point job ranks its kept particles by
-  // their continuation misses, held in cost slot order.
+  // Hand the chosen finished context to ranking. The first places of a list hold the best
+  // continuation miss of each matched candidate, and a one-point job holds its kept particles
+  // there in the order it confirmed them.
   always_comb begin
     result       = '0;
     result.track = walk_r[finish_index].track;
@@ -516,23 +524,18 @@ module apv_search_lane
     if (walk_r[finish_index].kind == JOB_ESTABLISHED) begin
       result.count = TRACK_COUNT_W'(walk_r[finish_index].count);
       for (int slot = 0; slot < TRACK_CANDS; slot++) begin
-        if (matched_r[finish_index][slot]) begin
-          result.order[slot] = {
-            2'b00, cost_r[finish_index][slot], cand_r[finish_index][slot].index
-          };
-        end else begin
-          result.order[slot] = {
-            2'b01, cand_r[finish_index][slot].distance, cand_r[finish_index][slot].index
-          };
-        end
+        result.order[slot] = {
+          1'b0,
+          !matched_r[finish_index][slot],
+          cand_r[finish_index][slot].distance,
+          cand_r[finish_index][slot].index
+        };
       end
     end else begin
       result.count = walk_r[finish_index].kept;
       for (int slot = 0; slot < TRACK_CANDS; slot++) begin
         result.order[slot] = {
-          2'b10,
-          cost_r[finish_index][slot],
-          cand_r[finish_index][walk_r[finish_index].kept_sel[slot]].index
+          2'b10, cand_r[finish_index][slot].distance, cand_r[finish_index][slot].index
         };
       end
     end

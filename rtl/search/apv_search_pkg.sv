@@ -69,32 +69,31 @@ package apv_search_pkg;
 
   // Walk state of one job context; its candidate list is held apart
   typedef struct packed {
-    ctx_state_e                             state;
-    job_kind_e                              kind;
-    logic [TRK_W-1:0]                       track;
-    logic [ROUND_W-1:0]                     round;
-    logic [RANK_W-1:0]                      rank;
-    logic signed [Q_W-1:0]                  qx;
-    logic signed [Q_W-1:0]                  qy;
-    logic signed [Q_W-1:0]                  base_x;
-    logic signed [Q_W-1:0]                  base_y;
-    phase_e                                 phase;
-    walk_frame_e                            frame;
-    logic [BINX_W-1:0]                      bx;
-    logic [BINY_W-1:0]                      by;
-    logic [BINX_W-1:0]                      bx_lo;
-    logic [BINX_W-1:0]                      bx_hi;
-    logic [BINY_W-1:0]                      by_hi;
-    logic signed [ROW_W-1:0]                row;
-    logic [RADIUS_W-1:0]                    half_above2;
-    logic [RADIUS_W-1:0]                    half_above1;
-    logic [RADIUS_W-1:0]                    half_below1;
-    logic [RADIUS_W-1:0]                    half_below2;
-    logic [PART_W-1:0]                      index;
-    logic [CAND_COUNT_W-1:0]                count;
-    logic [CAND_SEL_W-1:0]                  sel;
-    logic [TRACK_COUNT_W-1:0]               kept;
-    logic [TRACK_CANDS-1:0][CAND_SEL_W-1:0] kept_sel;
+    ctx_state_e               state;
+    job_kind_e                kind;
+    logic [TRK_W-1:0]         track;
+    logic [ROUND_W-1:0]       round;
+    logic [RANK_W-1:0]        rank;
+    logic signed [Q_W-1:0]    qx;
+    logic signed [Q_W-1:0]    qy;
+    logic signed [Q_W-1:0]    base_x;
+    logic signed [Q_W-1:0]    base_y;
+    phase_e                   phase;
+    walk_frame_e              frame;
+    logic [BINX_W-1:0]        bx;
+    logic [BINY_W-1:0]        by;
+    logic [BINX_W-1:0]        bx_lo;
+    logic [BINX_W-1:0]        bx_hi;
+    logic [BINY_W-1:0]        by_hi;
+    logic signed [ROW_W-1:0]  row;
+    logic [RADIUS_W-1:0]      half_above2;
+    logic [RADIUS_W-1:0]      half_above1;
+    logic [RADIUS_W-1:0]      half_below1;
+    logic [RADIUS_W-1:0]      half_below2;
+    logic [PART_W-1:0]        index;
+    logic [CAND_COUNT_W-1:0]  count;
+    logic [CAND_SEL_W-1:0]    sel;
+    logic [TRACK_COUNT_W-1:0] kept;
   } walk_t;
 
   // Candidate keys of one context, captured a stage ahead of its list update
@@ -103,7 +102,6 @@ package apv_search_pkg;
     logic [CAND_N-1:0][DIST_W-1:0] distance;
     logic [CAND_N-1:0][PART_W-1:0] index;
     logic                          matched;
-    logic [DIST_W-1:0]             cost;
   } keys_t;
 
   // Decided change to one candidate list

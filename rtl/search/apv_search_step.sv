@@ -283,7 +283,6 @@ module apv_search_step
           computed = next_near(owner);
         end else if (i_compute_met) begin
           // Keep a confirmed near particle, and stop once max_cand are kept
-          computed.kept_sel[owner.kept[TRACK_SEL_W-1:0]] = owner.sel;
           computed.kept = owner.kept + 1'b1;
           if (CAND_COUNT_W'(owner.kept) + 1'b1 >= i_track_cap) begin
             computed.state = CTX_FINISH;
@@ -316,21 +315,20 @@ module apv_search_step
 
       // Load a new job
       if (i_accept && i_accept_index == INDEX_W'(c)) begin
-        o_walk_nxt[c].state    = CTX_SETUP;
-        o_walk_nxt[c].kind     = i_job.kind;
-        o_walk_nxt[c].track    = i_job.track;
-        o_walk_nxt[c].round    = i_job.round;
-        o_walk_nxt[c].rank     = i_job.rank;
-        o_walk_nxt[c].qx       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
-        o_walk_nxt[c].qy       = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
-        o_walk_nxt[c].base_x   = Q_W'(i_job.vx);
-        o_walk_nxt[c].base_y   = Q_W'(i_job.vy);
-        o_walk_nxt[c].phase    = PHASE_COLLECT;
-        o_walk_nxt[c].frame    = WALK_K1;
-        o_walk_nxt[c].count    = '0;
-        o_walk_nxt[c].sel      = '0;
-        o_walk_nxt[c].kept     = '0;
-        o_walk_nxt[c].kept_sel = '0;
+        o_walk_nxt[c].state  = CTX_SETUP;
+        o_walk_nxt[c].kind   = i_job.kind;
+        o_walk_nxt[c].track  = i_job.track;
+        o_walk_nxt[c].round  = i_job.round;
+        o_walk_nxt[c].rank   = i_job.rank;
+        o_walk_nxt[c].qx     = $signed({{(Q_W - POS_W) {1'b0}}, i_job.px});
+        o_walk_nxt[c].qy     = $signed({{(Q_W - POS_W) {1'b0}}, i_job.py});
+        o_walk_nxt[c].base_x = Q_W'(i_job.vx);
+        o_walk_nxt[c].base_y = Q_W'(i_job.vy);
+        o_walk_nxt[c].phase  = PHASE_COLLECT;
+        o_walk_nxt[c].frame  = WALK_K1;
+        o_walk_nxt[c].count  = '0;
+        o_walk_nxt[c].sel    = '0;
+        o_walk_nxt[c].kept   = '0;
       end
 
       // Wait for the granted requests
@@ -377,7 +375,6 @@ module apv_search_step
         o_walk_nxt[c].half_below2 = computed.half_below2;
         o_walk_nxt[c].sel         = computed.sel;
         o_walk_nxt[c].kept        = computed.kept;
-        o_walk_nxt[c].kept_sel    = computed.kept_sel;
       end
 
       // Release a context once ranking has its result, or drop every job at once
