@@ -21,7 +21,7 @@ module apv_detect
 );
 
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
-  localparam int unsigned QUEUE_INPUTS = LANES + 3;
+  localparam int unsigned QUEUE_INPUTS = CANDS + 3;
   localparam int unsigned STOP_FILL_W = $clog2(STOP_DEPTH + 1);
 
   // Input stage and row table
@@ -41,18 +41,18 @@ module apv_detect
   logic        [HOLD_COUNT_W-1:0]                 hold_count;
   logic                                           hold_pop;
 
-  // Window sums and lines
+  // Window sums and line
   logic                                           sums_valid;
   det_sums_t                                      sums;
-  logic        [             1:0]                 line_push;
-  det_sums_t   [             1:0][LINE_DEPTH-1:0] line;
-  logic        [             1:0]                 line_fresh;
+  det_sums_t   [  LINE_DEPTH-1:0]                 line;
+  logic                                           line_shift;
+  logic                                           line_fresh;
 
   // Threshold results
   logic                                           result_valid;
   logic                                           result_sof;
   frame_ctx_t                                     result_sof_ctx;
-  det_lane_t   [       LANES-1:0]                 result_lane;
+  det_peak_t   [       CANDS-1:0]                 result_peak;
   logic                                           result_eof;
   logic        [  ROW_SLOT_W-1:0]                 result_slot;
   eof_info_t                                      result_eof_info;
@@ -143,20 +143,16 @@ module apv_detect
       .o_sums      (sums)
   );
 
-  // Alternate rows between two window lines
-  assign line_push[0] = sums_valid && !sums.beat.slot[0];
-  assign line_push[1] = sums_valid && sums.beat.slot[0];
-
-  for (genvar index = 0; index < 2; index++) begin : g_line
-    apv_detect_line u_line (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (line_push[index]),
-        .i_sums (sums),
-        .o_line (line[index]),
-        .o_fresh(line_fresh[index])
-    );
-  end
+  // Line up the window sums of neighbouring beats
+  apv_detect_line u_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (sums_valid),
+      .i_sums (sums),
+      .o_line (line),
+      .o_shift(line_shift),
+      .o_fresh(line_fresh)
+  );
 
   // Test each cell against its background
   apv_detect_thresh u_thresh (
@@ -164,11 +160,12 @@ module apv_detect
       .i_rst_n   (i_rst_n),
       .i_ctx     (ctx_r),
       .i_line    (line),
+      .i_shift   (line_shift),
       .i_fresh   (line_fresh),
       .o_valid   (result_valid),
       .o_sof     (result_sof),
       .o_sof_ctx (result_sof_ctx),
-      .o_lane    (result_lane),
+      .o_peak    (result_peak),
       .o_eof     (result_eof),
       .o_eof_info(result_eof_info),
       .o_slot    (result_slot)
@@ -223,17 +220,17 @@ module apv_detect
     queue_valid[0]         = result_valid && result_sof;
     queue_entry[0].kind    = ENTRY_SOF;
     queue_entry[0].payload = ENTRY_PAYLOAD_W'(result_sof_ctx);
-    for (int lane = 0; lane < LANES; lane++) begin
-      queue_valid[lane+1]         = result_valid && result_lane[lane].peak;
-      queue_entry[lane+1].kind    = ENTRY_PEAK;
-      queue_entry[lane+1].payload = result_lane[lane].data;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      queue_valid[cand+1]         = result_valid && result_peak[cand].peak;
+      queue_entry[cand+1].kind    = ENTRY_PEAK;
+      queue_entry[cand+1].payload = result_peak[cand].data;
     end
-    queue_valid[LANES+1]         = result_valid && result_eof;
-    queue_entry[LANES+1].kind    = ENTRY_EOF;
-    queue_entry[LANES+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
-    queue_valid[LANES+2]         = stop_fire;
-    queue_entry[LANES+2].kind    = ENTRY_STOP;
-    queue_entry[LANES+2].payload = '0;
+    queue_valid[CANDS+1]         = result_valid && result_eof;
+    queue_entry[CANDS+1].kind    = ENTRY_EOF;
+    queue_entry[CANDS+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
+    queue_valid[CANDS+2]         = stop_fire;
+    queue_entry[CANDS+2].kind    = ENTRY_STOP;
+    queue_entry[CANDS+2].payload = '0;
   end
 
   apv_detect_queue #(

@@ -28,6 +28,7 @@ package apv_detect_pkg;
   localparam int unsigned QUEUE_PTR_W = 3;
   localparam int unsigned QUEUE_COUNT_W = 4;
   localparam int unsigned BEAT_ENTRIES = 4;
+  localparam int unsigned QUEUE_ROWS = QUEUE_DEPTH / BEAT_ENTRIES;
 
   // Run ends waiting for the end of frame entries before them. A run end needs a numbered frame
   // of at least 16 beats since the last one, and waits at most about 25 cycles past that frame's
@@ -56,24 +57,32 @@ package apv_detect_pkg;
     logic [LANES-1:0][SUM_W-1:0] deviation;
   } det_sums_t;
 
-  // Beat and lane data carried through the threshold pipeline
+  // Local maxima are never neighbours, so a beat holds at most two peak candidates
+  localparam int unsigned CANDS = 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
+
+  // Beat data carried through the threshold pipeline
   typedef struct packed {
     logic [ROW_SLOT_W-1:0] slot;
     logic                  sof;
     logic                  eof;
     logic [Y_W-1:0]        y;
+    logic [BEAT_W-1:0]     beat;
   } test_tag_t;
 
+  // Peak candidate of one beat, a local maximum with its cross
   typedef struct packed {
-    peak_t data;
-    logic  local_max;
-  } test_lane_t;
+    logic                  valid;
+    logic [LANE_W-1:0]     lane;
+    logic [4:0][PIX_W-1:0] cross_pix;
+    logic                  sat;
+  } det_cand_t;
 
-  // Per-lane result of the threshold pipeline
+  // Threshold result of one candidate
   typedef struct packed {
     logic  peak;
     peak_t data;
-  } det_lane_t;
+  } det_peak_t;
 
   // Add the three rows of one column, as ingest forms its column sums
   function automatic logic [COLSUM_W-1:0] column_sum(

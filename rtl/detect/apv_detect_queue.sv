@@ -4,7 +4,7 @@ module apv_detect_queue
   import apv_pkg::*;
   import apv_detect_pkg::*;
 #(
-    parameter int unsigned INPUTS = LANES + 2
+    parameter int unsigned INPUTS = CANDS + 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,14 +19,24 @@ module apv_detect_queue
 );
 
   localparam int unsigned ORDER_W = $clog2(INPUTS + 1);
+  localparam int unsigned ENTRY_W = $bits(fifo_entry_t);
+  localparam int unsigned BANK_W = $clog2(BEAT_ENTRIES);
+  localparam int unsigned ROW_W = QUEUE_PTR_W - BANK_W;
 
-  fifo_entry_t [QUEUE_DEPTH-1:0] slot_r;
+  // Entry i of the queue sits in bank i mod BEAT_ENTRIES, so the entries of one beat land in
+  // different banks and every bank takes at most one write a cycle
+  logic [QUEUE_ROWS-1:0][BEAT_ENTRIES-1:0][ENTRY_W-1:0] slot_r;
   logic [QUEUE_PTR_W-1:0] head_r;
   logic [QUEUE_PTR_W-1:0] tail_r;
   logic [QUEUE_COUNT_W-1:0] count_r;
   logic [QUEUE_COUNT_W-1:0] push_count;
   logic [QUEUE_COUNT_W-1:0] pop_count;
   logic [INPUTS-1:0][ORDER_W-1:0] rank;
+  logic [BEAT_ENTRIES-1:0][ENTRY_W-1:0] packed_entry;
+  logic [BEAT_ENTRIES-1:0][ENTRY_W-1:0] bank_data;
+  logic [BEAT_ENTRIES-1:0][ROW_W-1:0] bank_row;
+  logic [BEAT_ENTRIES-1:0] bank_write;
+  logic [1:0][QUEUE_PTR_W-1:0] read_pos;
 
   // Rank each valid input among the earlier ones
   always_comb begin
@@ -37,6 +47,31 @@ module apv_detect_queue
       seen = seen + ORDER_W'(i_valid[index]);
     end
     push_count = QUEUE_COUNT_W'(seen);
+  end
+
+  // Pack the entries of the beat in order
+  always_comb begin
+    packed_entry = '0;
+    for (int index = 0; index < INPUTS; index++) begin
+      for (int place = 0; place < BEAT_ENTRIES; place++) begin
+        if (i_valid[index] && (rank[index] == ORDER_W'(place))) begin
+          packed_entry[place] = packed_entry[place] | ENTRY_W'(i_entry[index]);
+        end
+      end
+    end
+  end
+
+  // Rotate the packed entries onto the banks from the tail
+  always_comb begin
+    logic [BANK_W-1:0] place;
+    logic [QUEUE_PTR_W-1:0] position;
+    for (int bank = 0; bank < BEAT_ENTRIES; bank++) begin
+      place            = BANK_W'(bank) - tail_r[BANK_W-1:0];
+      position         = tail_r + QUEUE_PTR_W'(place);
+      bank_data[bank]  = packed_entry[place];
+      bank_row[bank]   = position[QUEUE_PTR_W-1:BANK_W];
+      bank_write[bank] = QUEUE_COUNT_W'(place) < push_count;
+    end
   end
 
   // Every entry leaves as soon as an output lane is free
@@ -55,17 +90,24 @@ module apv_detect_queue
   end
 
   always_ff @(posedge i_clk) begin
-    for (int index = 0; index < INPUTS; index++) begin
-      if (i_valid[index]) begin
-        slot_r[tail_r+QUEUE_PTR_W'(rank[index])] <= i_entry[index];
+    for (int bank = 0; bank < BEAT_ENTRIES; bank++) begin
+      if (bank_write[bank]) begin
+        slot_r[bank_row[bank]][bank] <= bank_data[bank];
       end
     end
   end
 
+  // Read the two oldest entries
+  assign read_pos[0] = head_r;
+  assign read_pos[1] = head_r + 1'b1;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_read
+    assign o_entry[lane] = fifo_entry_t'(
+        slot_r[read_pos[lane][QUEUE_PTR_W-1:BANK_W]][read_pos[lane][BANK_W-1:0]]);
+  end
+
   assign o_valid[0] = count_r != '0;
   assign o_valid[1] = count_r >= QUEUE_COUNT_W'(2);
-  assign o_entry[0] = slot_r[head_r];
-  assign o_entry[1] = slot_r[head_r+1'b1];
 
 `ifndef SYNTHESIS
   a_beat_entries :

@@ -6,7 +6,7 @@ PNR_BLOCKS := apv_regs apv_ingest apv_detect apv_fit apv_pstore apv_search apv_a
 PNR_RESULTS := $(PNR_DIR)/results/asap7
 
 # Blocks hardened inside a unit before the unit itself
-PNR_PARTS_apv_detect := apv_detect_thresh
+PNR_PARTS_apv_detect :=
 PNR_PARTS_apv_search := apv_search_lane
 
 # Run the flow's own Makefile without this Makefile's command-line variables

@@ -9,5 +9,3 @@ export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
 
-# Harden the threshold stage on its own, because the whole unit maps to about 75,000 cells
-export BLOCKS = apv_detect_thresh
