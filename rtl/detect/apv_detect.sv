@@ -27,9 +27,11 @@ module apv_detect
   // Input stage and row table
   logic                                           in_valid_r;
   det_beat_t                                      in_beat_r;
+  logic        [       LANES-1:0][  COLSUM_W-1:0] in_colsum_r;
   logic        [  ROW_SLOT_W-1:0]                 slot_r;
   logic        [  ROW_SLOT_W-1:0]                 slot_nxt;
   eval_ctx_t   [   ROW_SLOTS-1:0]                 ctx_r;
+  logic        [   ROW_SLOTS-1:0][       Y_W-1:0] row_y_r;
 
   // Prime block and hold queue
   logic                                           prime_ready;
@@ -89,10 +91,17 @@ module apv_detect
 
   always_ff @(posedge i_clk) begin
     if (i_cells_valid) begin
-      in_beat_r.slot  <= slot_nxt;
-      in_beat_r.cells <= i_cells;
+      in_beat_r.slot            <= slot_nxt;
+      in_beat_r.cells.row_first <= i_cells.row_first;
+      in_beat_r.cells.row_last  <= i_cells.row_last;
+      in_beat_r.cells.frame_last_row <= i_cells.frame_last_row;
+      in_beat_r.cells.beat      <= i_cells.beat;
+      in_beat_r.cells.pix       <= i_cells.pix;
+      in_beat_r.cells.sat       <= i_cells.sat;
+      in_colsum_r               <= i_cells.colsum;
       if (i_cells.row_first) begin
-        ctx_r[slot_nxt] <= i_eval_ctx[i_cells.frame_bit];
+        ctx_r[slot_nxt]   <= i_eval_ctx[i_cells.frame_bit];
+        row_y_r[slot_nxt] <= i_cells.y;
       end
     end
   end
@@ -104,7 +113,7 @@ module apv_detect
       .i_valid(in_valid_r),
       .i_row_first(in_beat_r.cells.row_first),
       .i_beat(in_beat_r.cells.beat),
-      .i_colsum(in_beat_r.cells.colsum),
+      .i_colsum(in_colsum_r),
       .i_ref16(ctx_r[in_beat_r.slot].detect.ref16),
       .o_ready(prime_ready),
       .o_mean(prime_mean),
@@ -159,6 +168,7 @@ module apv_detect
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_ctx     (ctx_r),
+      .i_row_y   (row_y_r),
       .i_line    (line),
       .i_shift   (line_shift),
       .i_fresh   (line_fresh),
@@ -306,6 +316,11 @@ module apv_detect
       i_cells_valid |-> i_cells.row_first == (i_cells.beat == '0)
                      && (i_cells.row_first || (i_cells.beat == last_beat_r + 1'b1)))
   else $error("apv_detect cells beats out of row order");
+
+  a_row_constant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cells_valid && !i_cells.row_first |-> i_cells.y == row_y_r[slot_r])
+  else $error("apv_detect row number changed inside a row");
 
   a_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -44,10 +44,21 @@ package apv_detect_pkg;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned REPRIME_W = 5;
 
-  // One cells beat tagged with the table slot of its row
+  // Beat fields that detection carries. Column sums are formed again from the pixels where they
+  // are needed, and the row number stays in the row table.
+  typedef struct packed {
+    logic                             row_first;
+    logic                             row_last;
+    logic                             frame_last_row;
+    logic [BEAT_W-1:0]                beat;
+    logic [2:0][LANES-1:0][PIX_W-1:0] pix;
+    logic [LANES-1:0]                 sat;
+  } det_cells_t;
+
+  // One beat tagged with the table slot of its row
   typedef struct packed {
     logic [ROW_SLOT_W-1:0] slot;
-    cells_t                cells;
+    det_cells_t            cells;
   } det_beat_t;
 
   // One beat with its window sums at every cell
@@ -66,7 +77,6 @@ package apv_detect_pkg;
     logic [ROW_SLOT_W-1:0] slot;
     logic                  sof;
     logic                  eof;
-    logic [Y_W-1:0]        y;
     logic [BEAT_W-1:0]     beat;
   } test_tag_t;
 

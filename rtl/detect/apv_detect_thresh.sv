@@ -8,7 +8,8 @@ module apv_detect_thresh
     input logic i_rst_n,
 
     // Row contexts
-    input eval_ctx_t [ROW_SLOTS-1:0] i_ctx,
+    input eval_ctx_t [ROW_SLOTS-1:0]           i_ctx,
+    input logic      [ROW_SLOTS-1:0][Y_W-1:0] i_row_y,
 
     // Window line, its shift and its fresh test beat
     input det_sums_t [LINE_DEPTH-1:0] i_line,
@@ -114,6 +115,7 @@ module apv_detect_thresh
   logic [CANDS-1:0][LIMIT_W-1:0] limit;
   logic [CANDS-1:0][COLSUM_W-1:0] colsum;
   logic [CANDS-1:0][X_W-1:0] spread_x;
+  logic [Y_W-1:0] spread_y;
 
   // Find the local maxima of the beat entering the test position. The beat ahead of it holds its
   // right neighbours and the beat behind it its left neighbours.
@@ -202,9 +204,8 @@ module apv_detect_thresh
     logic [X_W-1:0] x;
     logic [BOUND_W-1:0] reach;
     select_tag_nxt.slot = test.slot;
-    select_tag_nxt.sof  = test.cells.row_first && (test.cells.y == '0);
+    select_tag_nxt.sof  = test.cells.row_first && (i_row_y[test.slot] == '0);
     select_tag_nxt.eof  = test.cells.row_last && test.cells.frame_last_row;
-    select_tag_nxt.y    = test.cells.y;
     select_tag_nxt.beat = test.cells.beat;
     for (int cand = 0; cand < CANDS; cand++) begin
       lead_offset = OFFSET_W'(cand_r[cand].lane) + OFFSET_W'(test_ctx.detect.guard) +
@@ -354,6 +355,7 @@ module apv_detect_thresh
 
   // Decide each peak and frame the entries of the beat
   assign spread_ctx = i_ctx[spread_tag_r.slot];
+  assign spread_y   = i_row_y[spread_tag_r.slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,16 +384,16 @@ module apv_detect_thresh
       out_sof_r                 <= spread_tag_r.sof;
       out_sof_ctx_r             <= spread_ctx.ctx;
       out_eof_r                 <= spread_tag_r.eof;
-      out_eof_info_r.truncated  <= DIM_W'(spread_tag_r.y) != spread_ctx.ctx.height - 1'b1;
+      out_eof_info_r.truncated  <= DIM_W'(spread_y) != spread_ctx.ctx.height - 1'b1;
       out_eof_info_r.fifo_drops <= '0;
       for (int cand = 0; cand < CANDS; cand++) begin
         out_peak_r[cand].data.x         <= spread_x[cand];
-        out_peak_r[cand].data.y         <= spread_tag_r.y;
+        out_peak_r[cand].data.y         <= spread_y;
         out_peak_r[cand].data.cross_pix <= spread_cand_r[cand].cross_pix;
         out_peak_r[cand].data.sat       <= spread_cand_r[cand].sat;
         out_peak_r[cand].data.border    <= (spread_x[cand] == '0)
-            || (DIM_W'(spread_x[cand]) == spread_ctx.ctx.width - 1'b1) || (spread_tag_r.y == '0)
-            || (DIM_W'(spread_tag_r.y) == spread_ctx.ctx.height - 1'b1);
+            || (DIM_W'(spread_x[cand]) == spread_ctx.ctx.width - 1'b1) || (spread_y == '0)
+            || (DIM_W'(spread_y) == spread_ctx.ctx.height - 1'b1);
         out_peak_r[cand].peak <= spread_cand_r[cand].valid
             && (LIMIT_W'(colsum[cand]) > limit[cand])
             && (spread_cand_r[cand].cross_pix[CROSS_CENTRE] >= spread_ctx.detect.min_amp);

@@ -24,6 +24,8 @@ module apv_detect_window
   // Scale stage
   logic                                                  scale_valid_r;
   det_beat_t                                             scale_beat_r;
+  logic      [    LANES-1:0][COLSUM_W-1:0]               in_colsum;
+  logic      [    LANES-1:0][COLSUM_W-1:0]               scale_colsum_r;
   logic      [ COLSUM_W-1:0]                             scale_mean_r;
   logic      [ COLSUM_W-1:0]                             scale_dev_r;
   logic      [ SCALED_W-1:0]                             scale_limit_r;
@@ -112,9 +114,19 @@ module apv_detect_window
     end
   end
 
+  // Form the column sums from the pixels of the three rows
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_colsum[lane] = column_sum(
+        i_beat.cells.pix[0][lane], i_beat.cells.pix[1][lane], i_beat.cells.pix[2][lane]
+      );
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      scale_beat_r  <= i_beat;
+      scale_beat_r   <= i_beat;
+      scale_colsum_r <= in_colsum;
       scale_ref16_r <= in_ref16;
       scale_mean_r  <= ref_mean;
       scale_dev_r   <= ref_dev;
@@ -125,11 +137,11 @@ module apv_detect_window
   // Compare cells against the limit
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      over[lane] = SCALED_W'(scale_beat_r.cells.colsum[lane]) > scale_limit_r;
-      if (scale_beat_r.cells.colsum[lane] > scale_mean_r) begin
-        distance[lane] = scale_beat_r.cells.colsum[lane] - scale_mean_r;
+      over[lane] = SCALED_W'(scale_colsum_r[lane]) > scale_limit_r;
+      if (scale_colsum_r[lane] > scale_mean_r) begin
+        distance[lane] = scale_colsum_r[lane] - scale_mean_r;
       end else begin
-        distance[lane] = scale_mean_r - scale_beat_r.cells.colsum[lane];
+        distance[lane] = scale_mean_r - scale_colsum_r[lane];
       end
     end
   end
@@ -141,7 +153,7 @@ module apv_detect_window
     run_nxt     = scale_beat_r.cells.row_first ? '0 : run_r;
     reprime_nxt = scale_beat_r.cells.row_first ? '0 : reprime_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      accept[lane]     = scale_beat_r.cells.colsum[lane];
+      accept[lane]     = scale_colsum_r[lane];
       accept_dev[lane] = distance[lane];
       if (reprime_nxt != '0) begin
         reprime_nxt = reprime_nxt - 1'b1;
