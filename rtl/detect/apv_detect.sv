@@ -89,20 +89,22 @@ module apv_detect
     end
   end
 
+  // Load the beat registers every cycle, since in_valid_r marks the cycles that hold a beat
   always_ff @(posedge i_clk) begin
-    if (i_cells_valid) begin
-      in_beat_r.slot            <= slot_nxt;
-      in_beat_r.cells.row_first <= i_cells.row_first;
-      in_beat_r.cells.row_last  <= i_cells.row_last;
-      in_beat_r.cells.frame_last_row <= i_cells.frame_last_row;
-      in_beat_r.cells.beat      <= i_cells.beat;
-      in_beat_r.cells.pix       <= i_cells.pix;
-      in_beat_r.cells.sat       <= i_cells.sat;
-      in_colsum_r               <= i_cells.colsum;
-      if (i_cells.row_first) begin
-        ctx_r[slot_nxt]   <= i_eval_ctx[i_cells.frame_bit];
-        row_y_r[slot_nxt] <= i_cells.y;
-      end
+    in_beat_r.slot                 <= slot_nxt;
+    in_beat_r.cells.row_first      <= i_cells.row_first;
+    in_beat_r.cells.row_last       <= i_cells.row_last;
+    in_beat_r.cells.frame_last_row <= i_cells.frame_last_row;
+    in_beat_r.cells.beat           <= i_cells.beat;
+    in_beat_r.cells.pix            <= i_cells.pix;
+    in_beat_r.cells.sat            <= i_cells.sat;
+    in_colsum_r                    <= i_cells.colsum;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cells_valid && i_cells.row_first) begin
+      ctx_r[slot_nxt]   <= i_eval_ctx[i_cells.frame_bit];
+      row_y_r[slot_nxt] <= i_cells.y;
     end
   end
 

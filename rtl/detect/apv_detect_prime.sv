@@ -77,10 +77,8 @@ module apv_detect_prime
   end
 
   always_ff @(posedge i_clk) begin
-    if (block_end) begin
-      mean_ref16_r <= i_ref16;
-      mean_r       <= window_mean(acc_nxt, i_ref16);
-    end
+    mean_ref16_r <= i_ref16;
+    mean_r       <= window_mean(acc_nxt, i_ref16);
   end
 
   // Take absolute deviations from the block mean
@@ -93,18 +91,22 @@ module apv_detect_prime
   end
 
   always_ff @(posedge i_clk) begin
-    if (mean_valid_r) begin
-      dist_ref16_r <= mean_ref16_r;
-      group_mean_r <= mean_r;
-      for (int position = 0; position < PRIME_CELLS; position++) begin
-        if (position >= 8 && !mean_ref16_r) begin
-          dist_r[position] <= '0;
-        end else if (cells_r[position/LANES][position%LANES] > mean_r) begin
-          dist_r[position] <= cells_r[position/LANES][position%LANES] - mean_r;
-        end else begin
-          dist_r[position] <= mean_r - cells_r[position/LANES][position%LANES];
-        end
+    dist_ref16_r <= mean_ref16_r;
+    for (int position = 0; position < PRIME_CELLS; position++) begin
+      if (position >= 8 && !mean_ref16_r) begin
+        dist_r[position] <= '0;
+      end else if (cells_r[position/LANES][position%LANES] > mean_r) begin
+        dist_r[position] <= cells_r[position/LANES][position%LANES] - mean_r;
+      end else begin
+        dist_r[position] <= mean_r - cells_r[position/LANES][position%LANES];
       end
+    end
+  end
+
+  // Hold the block mean for the stage that publishes it, two cycles on
+  always_ff @(posedge i_clk) begin
+    if (mean_valid_r) begin
+      group_mean_r <= mean_r;
     end
   end
 
@@ -118,12 +120,10 @@ module apv_detect_prime
   end
 
   always_ff @(posedge i_clk) begin
-    if (dist_valid_r) begin
-      group_ref16_r <= dist_ref16_r;
-      for (int quad = 0; quad < LANES; quad++) begin
-        group_r[quad] <= GROUP_W'(dist_r[4*quad]) + GROUP_W'(dist_r[4*quad+1])
-            + GROUP_W'(dist_r[4*quad+2]) + GROUP_W'(dist_r[4*quad+3]);
-      end
+    group_ref16_r <= dist_ref16_r;
+    for (int quad = 0; quad < LANES; quad++) begin
+      group_r[quad] <= GROUP_W'(dist_r[4*quad]) + GROUP_W'(dist_r[4*quad+1])
+          + GROUP_W'(dist_r[4*quad+2]) + GROUP_W'(dist_r[4*quad+3]);
     end
   end
 

@@ -234,20 +234,19 @@ module apv_detect_thresh
     end
   end
 
+  // Stage data registers load every cycle, and the valid bits mark the cycles that hold a beat
   always_ff @(posedge i_clk) begin
-    if (i_fresh) begin
-      select_tag_r    <= select_tag_nxt;
-      select_ref16_r  <= test_ctx.detect.ref16;
-      select_edge_r   <= test_ctx.detect.edge_factor;
-      select_cand_r   <= cand_r;
-      select_colsum_r <= select_colsum_nxt;
-      lead_sum_r      <= lead_sum_nxt;
-      lead_dev_r      <= lead_dev_nxt;
-      lag_sum_r       <= lag_sum_nxt;
-      lag_dev_r       <= lag_dev_nxt;
-      lead_ok_r       <= lead_ok_nxt;
-      lag_ok_r        <= lag_ok_nxt;
-    end
+    select_tag_r    <= select_tag_nxt;
+    select_ref16_r  <= test_ctx.detect.ref16;
+    select_edge_r   <= test_ctx.detect.edge_factor;
+    select_cand_r   <= cand_r;
+    select_colsum_r <= select_colsum_nxt;
+    lead_sum_r      <= lead_sum_nxt;
+    lead_dev_r      <= lead_dev_nxt;
+    lag_sum_r       <= lag_sum_nxt;
+    lag_dev_r       <= lag_dev_nxt;
+    lead_ok_r       <= lead_ok_nxt;
+    lag_ok_r        <= lag_ok_nxt;
   end
 
   // Form half means, edge limits and the two-sided average
@@ -269,29 +268,27 @@ module apv_detect_thresh
   end
 
   always_ff @(posedge i_clk) begin
-    if (select_valid_r) begin
-      mean_tag_r     <= select_tag_r;
-      mean_cand_r    <= select_cand_r;
-      mean_lead_ok_r <= lead_ok_r;
-      mean_lag_ok_r  <= lag_ok_r;
-      for (int cand = 0; cand < CANDS; cand++) begin
-        lead_mean_r[cand] <= lead_mean[cand];
-        lag_mean_r[cand] <= lag_mean[cand];
-        lead_mad_r[cand] <= window_mean(lead_dev_r[cand], select_ref16_r);
-        lag_mad_r[cand] <= window_mean(lag_dev_r[cand], select_ref16_r);
-        lead_edge_r[cand] <= fp_scale(16'(lead_mean[cand]), select_edge_r);
-        lag_edge_r[cand] <= fp_scale(16'(lag_mean[cand]), select_edge_r);
-        lead_gap_r[cand] <= (select_colsum_r[cand] > lead_mean[cand])
-            ? select_colsum_r[cand] - lead_mean[cand]
-            : lead_mean[cand] - select_colsum_r[cand];
-        lag_gap_r[cand] <= (select_colsum_r[cand] > lag_mean[cand])
-            ? select_colsum_r[cand] - lag_mean[cand]
-            : lag_mean[cand] - select_colsum_r[cand];
-        both_mean_r[cand] <= select_ref16_r ? COLSUM_W'(both_sum[cand] >> 5)
-                                            : COLSUM_W'(both_sum[cand] >> 4);
-        both_mad_r[cand] <= select_ref16_r ? COLSUM_W'(both_dev[cand] >> 5)
-                                           : COLSUM_W'(both_dev[cand] >> 4);
-      end
+    mean_tag_r     <= select_tag_r;
+    mean_cand_r    <= select_cand_r;
+    mean_lead_ok_r <= lead_ok_r;
+    mean_lag_ok_r  <= lag_ok_r;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      lead_mean_r[cand] <= lead_mean[cand];
+      lag_mean_r[cand] <= lag_mean[cand];
+      lead_mad_r[cand] <= window_mean(lead_dev_r[cand], select_ref16_r);
+      lag_mad_r[cand] <= window_mean(lag_dev_r[cand], select_ref16_r);
+      lead_edge_r[cand] <= fp_scale(16'(lead_mean[cand]), select_edge_r);
+      lag_edge_r[cand] <= fp_scale(16'(lag_mean[cand]), select_edge_r);
+      lead_gap_r[cand] <= (select_colsum_r[cand] > lead_mean[cand])
+          ? select_colsum_r[cand] - lead_mean[cand]
+          : lead_mean[cand] - select_colsum_r[cand];
+      lag_gap_r[cand] <= (select_colsum_r[cand] > lag_mean[cand])
+          ? select_colsum_r[cand] - lag_mean[cand]
+          : lag_mean[cand] - select_colsum_r[cand];
+      both_mean_r[cand] <= select_ref16_r ? COLSUM_W'(both_sum[cand] >> 5)
+                                          : COLSUM_W'(both_sum[cand] >> 4);
+      both_mad_r[cand] <= select_ref16_r ? COLSUM_W'(both_dev[cand] >> 5)
+                                         : COLSUM_W'(both_dev[cand] >> 4);
     end
   end
 
@@ -313,20 +310,18 @@ module apv_detect_thresh
   end
 
   always_ff @(posedge i_clk) begin
-    if (mean_valid_r) begin
-      background_tag_r  <= mean_tag_r;
-      background_cand_r <= mean_cand_r;
-      for (int cand = 0; cand < CANDS; cand++) begin
-        if (mean_lead_ok_r[cand] && mean_lag_ok_r[cand] && !edge_found[cand]) begin
-          background_r[cand] <= both_mean_r[cand];
-          mad_r[cand]        <= both_mad_r[cand];
-        end else if (mean_lead_ok_r[cand] && (!mean_lag_ok_r[cand] || take_lead[cand])) begin
-          background_r[cand] <= lead_mean_r[cand];
-          mad_r[cand]        <= lead_mad_r[cand];
-        end else begin
-          background_r[cand] <= lag_mean_r[cand];
-          mad_r[cand]        <= lag_mad_r[cand];
-        end
+    background_tag_r  <= mean_tag_r;
+    background_cand_r <= mean_cand_r;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      if (mean_lead_ok_r[cand] && mean_lag_ok_r[cand] && !edge_found[cand]) begin
+        background_r[cand] <= both_mean_r[cand];
+        mad_r[cand]        <= both_mad_r[cand];
+      end else if (mean_lead_ok_r[cand] && (!mean_lag_ok_r[cand] || take_lead[cand])) begin
+        background_r[cand] <= lead_mean_r[cand];
+        mad_r[cand]        <= lead_mad_r[cand];
+      end else begin
+        background_r[cand] <= lag_mean_r[cand];
+        mad_r[cand]        <= lag_mad_r[cand];
       end
     end
   end
@@ -343,13 +338,11 @@ module apv_detect_thresh
   end
 
   always_ff @(posedge i_clk) begin
-    if (background_valid_r) begin
-      spread_tag_r        <= background_tag_r;
-      spread_cand_r       <= background_cand_r;
-      spread_background_r <= background_r;
-      for (int cand = 0; cand < CANDS; cand++) begin
-        spread_r[cand] <= fp_scale(16'(mad_r[cand]), background_k);
-      end
+    spread_tag_r        <= background_tag_r;
+    spread_cand_r       <= background_cand_r;
+    spread_background_r <= background_r;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      spread_r[cand] <= fp_scale(16'(mad_r[cand]), background_k);
     end
   end
 
@@ -379,25 +372,23 @@ module apv_detect_thresh
   end
 
   always_ff @(posedge i_clk) begin
-    if (spread_valid_r) begin
-      out_slot_r                <= spread_tag_r.slot;
-      out_sof_r                 <= spread_tag_r.sof;
-      out_sof_ctx_r             <= spread_ctx.ctx;
-      out_eof_r                 <= spread_tag_r.eof;
-      out_eof_info_r.truncated  <= DIM_W'(spread_y) != spread_ctx.ctx.height - 1'b1;
-      out_eof_info_r.fifo_drops <= '0;
-      for (int cand = 0; cand < CANDS; cand++) begin
-        out_peak_r[cand].data.x         <= spread_x[cand];
-        out_peak_r[cand].data.y         <= spread_y;
-        out_peak_r[cand].data.cross_pix <= spread_cand_r[cand].cross_pix;
-        out_peak_r[cand].data.sat       <= spread_cand_r[cand].sat;
-        out_peak_r[cand].data.border    <= (spread_x[cand] == '0)
-            || (DIM_W'(spread_x[cand]) == spread_ctx.ctx.width - 1'b1) || (spread_y == '0)
-            || (DIM_W'(spread_y) == spread_ctx.ctx.height - 1'b1);
-        out_peak_r[cand].peak <= spread_cand_r[cand].valid
-            && (LIMIT_W'(colsum[cand]) > limit[cand])
-            && (spread_cand_r[cand].cross_pix[CROSS_CENTRE] >= spread_ctx.detect.min_amp);
-      end
+    out_slot_r                <= spread_tag_r.slot;
+    out_sof_r                 <= spread_tag_r.sof;
+    out_sof_ctx_r             <= spread_ctx.ctx;
+    out_eof_r                 <= spread_tag_r.eof;
+    out_eof_info_r.truncated  <= DIM_W'(spread_y) != spread_ctx.ctx.height - 1'b1;
+    out_eof_info_r.fifo_drops <= '0;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      out_peak_r[cand].data.x         <= spread_x[cand];
+      out_peak_r[cand].data.y         <= spread_y;
+      out_peak_r[cand].data.cross_pix <= spread_cand_r[cand].cross_pix;
+      out_peak_r[cand].data.sat       <= spread_cand_r[cand].sat;
+      out_peak_r[cand].data.border    <= (spread_x[cand] == '0)
+          || (DIM_W'(spread_x[cand]) == spread_ctx.ctx.width - 1'b1) || (spread_y == '0)
+          || (DIM_W'(spread_y) == spread_ctx.ctx.height - 1'b1);
+      out_peak_r[cand].peak <= spread_cand_r[cand].valid
+          && (LIMIT_W'(colsum[cand]) > limit[cand])
+          && (spread_cand_r[cand].cross_pix[CROSS_CENTRE] >= spread_ctx.detect.min_amp);
     end
   end
 

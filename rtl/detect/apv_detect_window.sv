@@ -123,15 +123,14 @@ module apv_detect_window
     end
   end
 
+  // Stage data registers load every cycle, and the valid bits mark the cycles that hold a beat
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      scale_beat_r   <= i_beat;
-      scale_colsum_r <= in_colsum;
-      scale_ref16_r <= in_ref16;
-      scale_mean_r  <= ref_mean;
-      scale_dev_r   <= ref_dev;
-      scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
-    end
+    scale_beat_r   <= i_beat;
+    scale_colsum_r <= in_colsum;
+    scale_ref16_r <= in_ref16;
+    scale_mean_r  <= ref_mean;
+    scale_dev_r   <= ref_dev;
+    scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
   end
 
   // Compare cells against the limit
@@ -188,12 +187,10 @@ module apv_detect_window
   end
 
   always_ff @(posedge i_clk) begin
-    if (scale_valid_r) begin
-      censor_beat_r  <= scale_beat_r;
-      censor_ref16_r <= scale_ref16_r;
-      accept_r       <= accept;
-      accept_dev_r   <= accept_dev;
-    end
+    censor_beat_r  <= scale_beat_r;
+    censor_ref16_r <= scale_ref16_r;
+    accept_r       <= accept;
+    accept_dev_r   <= accept_dev;
   end
 
   // Subtract the cells leaving the window and form prefix sums
@@ -228,17 +225,15 @@ module apv_detect_window
   end
 
   always_ff @(posedge i_clk) begin
-    if (censor_valid_r) begin
-      prefix_beat_r   <= censor_beat_r;
-      prefix_sum_r[0] <= delta_sum[0];
-      prefix_sum_r[1] <= delta_sum[0] + delta_sum[1];
-      prefix_sum_r[2] <= delta_sum[0] + delta_sum[1] + delta_sum[2];
-      prefix_sum_r[3] <= (delta_sum[0] + delta_sum[1]) + (delta_sum[2] + delta_sum[3]);
-      prefix_dev_r[0] <= delta_dev[0];
-      prefix_dev_r[1] <= delta_dev[0] + delta_dev[1];
-      prefix_dev_r[2] <= delta_dev[0] + delta_dev[1] + delta_dev[2];
-      prefix_dev_r[3] <= (delta_dev[0] + delta_dev[1]) + (delta_dev[2] + delta_dev[3]);
-    end
+    prefix_beat_r   <= censor_beat_r;
+    prefix_sum_r[0] <= delta_sum[0];
+    prefix_sum_r[1] <= delta_sum[0] + delta_sum[1];
+    prefix_sum_r[2] <= delta_sum[0] + delta_sum[1] + delta_sum[2];
+    prefix_sum_r[3] <= (delta_sum[0] + delta_sum[1]) + (delta_sum[2] + delta_sum[3]);
+    prefix_dev_r[0] <= delta_dev[0];
+    prefix_dev_r[1] <= delta_dev[0] + delta_dev[1];
+    prefix_dev_r[2] <= delta_dev[0] + delta_dev[1] + delta_dev[2];
+    prefix_dev_r[3] <= (delta_dev[0] + delta_dev[1]) + (delta_dev[2] + delta_dev[3]);
   end
 
   // Accumulate the running sums, restarting at each row
@@ -255,15 +250,18 @@ module apv_detect_window
 
   always_ff @(posedge i_clk) begin
     if (prefix_valid_r) begin
-      run_sum_r   <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
-      run_dev_r   <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
-      sums_r.beat <= prefix_beat_r;
-      for (int lane = 0; lane < LANES; lane++) begin
-        sums_r.level[lane] <= base_sum + SUM_W'(prefix_sum_r[lane]);
-        sums_r.deviation[lane] <= base_dev + SUM_W'(prefix_dev_r[lane]);
-      end
+      run_sum_r <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
+      run_dev_r <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
       end_sum_r[prefix_beat_r.cells.beat[1:0]] <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
       end_dev_r[prefix_beat_r.cells.beat[1:0]] <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sums_r.beat <= prefix_beat_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sums_r.level[lane] <= base_sum + SUM_W'(prefix_sum_r[lane]);
+      sums_r.deviation[lane] <= base_dev + SUM_W'(prefix_dev_r[lane]);
     end
   end
 
