@@ -25,54 +25,54 @@ module apv_detect
   localparam int unsigned STOP_FILL_W = $clog2(STOP_DEPTH + 1);
 
   // Input stage and row table
-  logic                                           in_valid_r;
-  det_beat_t                                      in_beat_r;
-  logic        [       LANES-1:0][  COLSUM_W-1:0] in_colsum_r;
-  logic        [  ROW_SLOT_W-1:0]                 slot_r;
-  logic        [  ROW_SLOT_W-1:0]                 slot_nxt;
-  eval_ctx_t   [   ROW_SLOTS-1:0]                 ctx_r;
-  logic        [   ROW_SLOTS-1:0][       Y_W-1:0] row_y_r;
+  logic                                         in_valid_r;
+  det_beat_t                                    in_beat_r;
+  logic        [       LANES-1:0][COLSUM_W-1:0] in_colsum_r;
+  logic        [  ROW_SLOT_W-1:0]               slot_r;
+  logic        [  ROW_SLOT_W-1:0]               slot_nxt;
+  eval_ctx_t   [   ROW_SLOTS-1:0]               ctx_r;
+  logic        [   ROW_SLOTS-1:0][     Y_W-1:0] row_y_r;
 
   // Prime block and hold queue
-  logic                                           prime_ready;
-  logic        [    COLSUM_W-1:0]                 prime_mean;
-  logic        [    COLSUM_W-1:0]                 prime_dev;
-  logic                                           hold_empty;
-  logic                                           hold_full;
-  det_beat_t                                      hold_beat;
-  logic        [HOLD_COUNT_W-1:0]                 hold_count;
-  logic                                           hold_pop;
+  logic                                         prime_ready;
+  logic        [    COLSUM_W-1:0]               prime_mean;
+  logic        [    COLSUM_W-1:0]               prime_dev;
+  logic                                         hold_empty;
+  logic                                         hold_full;
+  det_beat_t                                    hold_beat;
+  logic        [HOLD_COUNT_W-1:0]               hold_count;
+  logic                                         hold_pop;
 
   // Window sums and line
-  logic                                           sums_valid;
-  det_sums_t                                      sums;
-  det_sums_t   [  LINE_DEPTH-1:0]                 line;
-  logic                                           line_shift;
-  logic                                           line_fresh;
+  logic                                         sums_valid;
+  det_sums_t                                    sums;
+  det_sums_t   [  LINE_DEPTH-1:0]               line;
+  logic                                         line_shift;
+  logic                                         line_fresh;
 
   // Threshold results
-  logic                                           result_valid;
-  logic                                           result_sof;
-  frame_ctx_t                                     result_sof_ctx;
-  det_peak_t   [       CANDS-1:0]                 result_peak;
-  logic                                           result_eof;
-  logic        [  ROW_SLOT_W-1:0]                 result_slot;
-  eof_info_t                                      result_eof_info;
-  logic        [QUEUE_INPUTS-1:0]                 queue_valid;
+  logic                                         result_valid;
+  logic                                         result_sof;
+  frame_ctx_t                                   result_sof_ctx;
+  det_peak_t   [       CANDS-1:0]               result_peak;
+  logic                                         result_eof;
+  logic        [  ROW_SLOT_W-1:0]               result_slot;
+  eof_info_t                                    result_eof_info;
+  logic        [QUEUE_INPUTS-1:0]               queue_valid;
 
   // Run ends in flight
-  logic        [  STOP_DELAY-1:0]                 stop_delay_r;
-  logic                                           cells_sof;
-  logic        [STOP_COUNT_W-1:0]                 frames_in_r;
-  logic        [STOP_COUNT_W-1:0]                 frames_in_nxt;
-  logic        [STOP_COUNT_W-1:0]                 frames_out_r;
-  logic        [STOP_COUNT_W-1:0]                 frames_out_nxt;
-  logic                                           stop_full;
-  logic                                           stop_empty;
-  logic        [STOP_COUNT_W-1:0]                 stop_target;
-  logic        [ STOP_FILL_W-1:0]                 stop_count;
-  logic                                           stop_fire;
-  fifo_entry_t [QUEUE_INPUTS-1:0]                 queue_entry;
+  logic        [  STOP_DELAY-1:0]               stop_delay_r;
+  logic                                         cells_sof;
+  logic        [STOP_COUNT_W-1:0]               frames_in_r;
+  logic        [STOP_COUNT_W-1:0]               frames_in_nxt;
+  logic        [STOP_COUNT_W-1:0]               frames_out_r;
+  logic        [STOP_COUNT_W-1:0]               frames_out_nxt;
+  logic                                         stop_full;
+  logic                                         stop_empty;
+  logic        [STOP_COUNT_W-1:0]               stop_target;
+  logic        [ STOP_FILL_W-1:0]               stop_count;
+  logic                                         stop_fire;
+  fifo_entry_t [QUEUE_INPUTS-1:0]               queue_entry;
 
   // Register the beat and give each new row a table slot
   assign slot_nxt = slot_r + ROW_SLOT_W'(i_cells.row_first);

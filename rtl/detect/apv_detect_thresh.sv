@@ -8,7 +8,7 @@ module apv_detect_thresh
     input logic i_rst_n,
 
     // Row contexts
-    input eval_ctx_t [ROW_SLOTS-1:0]           i_ctx,
+    input eval_ctx_t [ROW_SLOTS-1:0]          i_ctx,
     input logic      [ROW_SLOTS-1:0][Y_W-1:0] i_row_y,
 
     // Window line, its shift and its fresh test beat
@@ -379,10 +379,10 @@ module apv_detect_thresh
     out_eof_info_r.truncated  <= DIM_W'(spread_y) != spread_ctx.ctx.height - 1'b1;
     out_eof_info_r.fifo_drops <= '0;
     for (int cand = 0; cand < CANDS; cand++) begin
-      out_peak_r[cand].data.x         <= spread_x[cand];
-      out_peak_r[cand].data.y         <= spread_y;
+      out_peak_r[cand].data.x <= spread_x[cand];
+      out_peak_r[cand].data.y <= spread_y;
       out_peak_r[cand].data.cross_pix <= spread_cand_r[cand].cross_pix;
-      out_peak_r[cand].data.sat       <= spread_cand_r[cand].sat;
+      out_peak_r[cand].data.sat <= spread_cand_r[cand].sat;
       out_peak_r[cand].data.border    <= (spread_x[cand] == '0)
           || (DIM_W'(spread_x[cand]) == spread_ctx.ctx.width - 1'b1) || (spread_y == '0)
           || (DIM_W'(spread_y) == spread_ctx.ctx.height - 1'b1);

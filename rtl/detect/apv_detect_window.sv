@@ -117,19 +117,18 @@ module apv_detect_window
   // Form the column sums from the pixels of the three rows
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      in_colsum[lane] = column_sum(
-        i_beat.cells.pix[0][lane], i_beat.cells.pix[1][lane], i_beat.cells.pix[2][lane]
-      );
+      in_colsum[lane] = column_sum(i_beat.cells.pix[0][lane], i_beat.cells.pix[1][lane],
+                                   i_beat.cells.pix[2][lane]);
     end
   end
 
   // Stage data registers load every cycle, and the valid bits mark the cycles that hold a beat
   always_ff @(posedge i_clk) begin
-    scale_beat_r   <= i_beat;
+    scale_beat_r <= i_beat;
     scale_colsum_r <= in_colsum;
     scale_ref16_r <= in_ref16;
-    scale_mean_r  <= ref_mean;
-    scale_dev_r   <= ref_dev;
+    scale_mean_r <= ref_mean;
+    scale_dev_r <= ref_dev;
     scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
   end
 
