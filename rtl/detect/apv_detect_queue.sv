@@ -61,15 +61,14 @@ module apv_detect_queue
     end
   end
 
-  // Rotate the packed entries onto the banks from the tail
+  // Rotate the packed entries onto the banks from the tail. A bank below the tail's bank takes
+  // its entry in the next row.
   always_comb begin
     logic [BANK_W-1:0] place;
-    logic [QUEUE_PTR_W-1:0] position;
     for (int bank = 0; bank < BEAT_ENTRIES; bank++) begin
-      place            = BANK_W'(bank) - tail_r[BANK_W-1:0];
-      position         = tail_r + QUEUE_PTR_W'(place);
-      bank_data[bank]  = packed_entry[place];
-      bank_row[bank]   = position[QUEUE_PTR_W-1:BANK_W];
+      place = BANK_W'(bank) - tail_r[BANK_W-1:0];
+      bank_data[bank] = packed_entry[place];
+      bank_row[bank] = tail_r[QUEUE_PTR_W-1:BANK_W] + ROW_W'(BANK_W'(bank) < tail_r[BANK_W-1:0]);
       bank_write[bank] = QUEUE_COUNT_W'(place) < push_count;
     end
   end

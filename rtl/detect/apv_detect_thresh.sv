@@ -34,7 +34,7 @@ module apv_detect_thresh
 
   // Candidate stage
   det_beat_t entering;
-  eval_ctx_t entering_ctx;
+  logic [DIM_W-1:0] entering_width;
   logic [BEAT_W-1:0] entering_last;
   logic [LANES-1:0] local_max;
   logic [LANES-1:0][4:0][PIX_W-1:0] lane_cross;
@@ -119,9 +119,9 @@ module apv_detect_thresh
 
   // Find the local maxima of the beat entering the test position. The beat ahead of it holds its
   // right neighbours and the beat behind it its left neighbours.
-  assign entering      = i_line[TEST_POS-1].beat;
-  assign entering_ctx  = i_ctx[entering.slot];
-  assign entering_last = BEAT_W'(entering_ctx.ctx.width >> 2) - 1'b1;
+  assign entering       = i_line[TEST_POS-1].beat;
+  assign entering_width = i_ctx[entering.slot].ctx.width;
+  assign entering_last  = BEAT_W'(entering_width >> 2) - 1'b1;
 
   always_comb begin
     logic [2:0][2:0][PIX_W-1:0] near;
