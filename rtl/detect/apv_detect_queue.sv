@@ -37,6 +37,8 @@ module apv_detect_queue
   logic [BEAT_ENTRIES-1:0][ROW_W-1:0] bank_row;
   logic [BEAT_ENTRIES-1:0] bank_write;
   logic [1:0][QUEUE_PTR_W-1:0] read_pos;
+  logic [1:0] out_valid_r;
+  fifo_entry_t [1:0] out_entry_r;
 
   // Rank each valid input among the earlier ones
   always_comb begin
@@ -96,17 +98,28 @@ module apv_detect_queue
     end
   end
 
-  // Read the two oldest entries
+  // Send the two oldest entries from flops
   assign read_pos[0] = head_r;
   assign read_pos[1] = head_r + 1'b1;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_read
-    assign o_entry[lane] = fifo_entry_t'(
-        slot_r[read_pos[lane][QUEUE_PTR_W-1:BANK_W]][read_pos[lane][BANK_W-1:0]]);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+    end else begin
+      out_valid_r[0] <= count_r != '0;
+      out_valid_r[1] <= count_r >= QUEUE_COUNT_W'(2);
+    end
   end
 
-  assign o_valid[0] = count_r != '0;
-  assign o_valid[1] = count_r >= QUEUE_COUNT_W'(2);
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      out_entry_r[lane] <= fifo_entry_t'(
+          slot_r[read_pos[lane][QUEUE_PTR_W-1:BANK_W]][read_pos[lane][BANK_W-1:0]]);
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_entry = out_entry_r;
 
 `ifndef SYNTHESIS
   a_beat_entries :
