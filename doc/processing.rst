@@ -54,7 +54,7 @@ The cell passes when ``c(x, y) > bg + scale(mad, k)`` and ``p(x, y) >= min_amp``
 Local maximum
 -------------
 
-A cell that passes is a peak when ``p(x, y)`` is greater than each of its neighbours that come earlier in raster order, (x-1, y-1), (x, y-1), (x+1, y-1) and (x-1, y), and at least equal to each of those that come later, (x+1, y), (x-1, y+1), (x, y+1) and (x+1, y+1). Neighbours outside the frame are 0. So exactly one pixel of a plateau wins, and two peaks are never neighbours.
+A cell that passes is a peak when ``p(x, y)`` is greater than each of its neighbours that come earlier in raster order, (x-1, y-1), (x, y-1), (x+1, y-1) and (x-1, y), and at least equal to each of those that come later, (x+1, y), (x-1, y+1), (x, y+1) and (x+1, y+1). Neighbours outside the frame are 0. So exactly one pixel of a plateau wins, and two local maxima are never neighbours. A beat of four cells therefore holds at most two local maxima, and the design takes the threshold of those cells only. The peaks are the same as when every cell is tested first.
 
 A peak carries x, y, the cross of five pixel values (centre, left, right, up, down), its saturation flag (the centre pixel is saturated) and its border flag (x = 0, x = W-1, y = 0 or y = H-1). Peaks leave in raster order.
 
