@@ -21,56 +21,58 @@ module apv_detect
 );
 
   localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_DEPTH + 1);
-  localparam int unsigned QUEUE_INPUTS = LANES + 3;
+  localparam int unsigned QUEUE_INPUTS = CANDS + 3;
   localparam int unsigned STOP_FILL_W = $clog2(STOP_DEPTH + 1);
 
   // Input stage and row table
-  logic                                           in_valid_r;
-  det_beat_t                                      in_beat_r;
-  logic        [  ROW_SLOT_W-1:0]                 slot_r;
-  logic        [  ROW_SLOT_W-1:0]                 slot_nxt;
-  eval_ctx_t   [   ROW_SLOTS-1:0]                 ctx_r;
+  logic                                         in_valid_r;
+  det_beat_t                                    in_beat_r;
+  logic        [       LANES-1:0][COLSUM_W-1:0] in_colsum_r;
+  logic        [  ROW_SLOT_W-1:0]               slot_r;
+  logic        [  ROW_SLOT_W-1:0]               slot_nxt;
+  eval_ctx_t   [   ROW_SLOTS-1:0]               ctx_r;
+  logic        [   ROW_SLOTS-1:0][     Y_W-1:0] row_y_r;
 
   // Prime block and hold queue
-  logic                                           prime_ready;
-  logic        [    COLSUM_W-1:0]                 prime_mean;
-  logic        [    COLSUM_W-1:0]                 prime_dev;
-  logic                                           hold_empty;
-  logic                                           hold_full;
-  det_beat_t                                      hold_beat;
-  logic        [HOLD_COUNT_W-1:0]                 hold_count;
-  logic                                           hold_pop;
+  logic                                         prime_ready;
+  logic        [    COLSUM_W-1:0]               prime_mean;
+  logic        [    COLSUM_W-1:0]               prime_dev;
+  logic                                         hold_empty;
+  logic                                         hold_full;
+  det_beat_t                                    hold_beat;
+  logic        [HOLD_COUNT_W-1:0]               hold_count;
+  logic                                         hold_pop;
 
-  // Window sums and lines
-  logic                                           sums_valid;
-  det_sums_t                                      sums;
-  logic        [             1:0]                 line_push;
-  det_sums_t   [             1:0][LINE_DEPTH-1:0] line;
-  logic        [             1:0]                 line_fresh;
+  // Window sums and line
+  logic                                         sums_valid;
+  det_sums_t                                    sums;
+  det_sums_t   [  LINE_DEPTH-1:0]               line;
+  logic                                         line_shift;
+  logic                                         line_fresh;
 
   // Threshold results
-  logic                                           result_valid;
-  logic                                           result_sof;
-  frame_ctx_t                                     result_sof_ctx;
-  det_lane_t   [       LANES-1:0]                 result_lane;
-  logic                                           result_eof;
-  logic        [  ROW_SLOT_W-1:0]                 result_slot;
-  eof_info_t                                      result_eof_info;
-  logic        [QUEUE_INPUTS-1:0]                 queue_valid;
+  logic                                         result_valid;
+  logic                                         result_sof;
+  frame_ctx_t                                   result_sof_ctx;
+  det_peak_t   [       CANDS-1:0]               result_peak;
+  logic                                         result_eof;
+  logic        [  ROW_SLOT_W-1:0]               result_slot;
+  eof_info_t                                    result_eof_info;
+  logic        [QUEUE_INPUTS-1:0]               queue_valid;
 
   // Run ends in flight
-  logic        [  STOP_DELAY-1:0]                 stop_delay_r;
-  logic                                           cells_sof;
-  logic        [STOP_COUNT_W-1:0]                 frames_in_r;
-  logic        [STOP_COUNT_W-1:0]                 frames_in_nxt;
-  logic        [STOP_COUNT_W-1:0]                 frames_out_r;
-  logic        [STOP_COUNT_W-1:0]                 frames_out_nxt;
-  logic                                           stop_full;
-  logic                                           stop_empty;
-  logic        [STOP_COUNT_W-1:0]                 stop_target;
-  logic        [ STOP_FILL_W-1:0]                 stop_count;
-  logic                                           stop_fire;
-  fifo_entry_t [QUEUE_INPUTS-1:0]                 queue_entry;
+  logic        [  STOP_DELAY-1:0]               stop_delay_r;
+  logic                                         cells_sof;
+  logic        [STOP_COUNT_W-1:0]               frames_in_r;
+  logic        [STOP_COUNT_W-1:0]               frames_in_nxt;
+  logic        [STOP_COUNT_W-1:0]               frames_out_r;
+  logic        [STOP_COUNT_W-1:0]               frames_out_nxt;
+  logic                                         stop_full;
+  logic                                         stop_empty;
+  logic        [STOP_COUNT_W-1:0]               stop_target;
+  logic        [ STOP_FILL_W-1:0]               stop_count;
+  logic                                         stop_fire;
+  fifo_entry_t [QUEUE_INPUTS-1:0]               queue_entry;
 
   // Register the beat and give each new row a table slot
   assign slot_nxt = slot_r + ROW_SLOT_W'(i_cells.row_first);
@@ -87,13 +89,22 @@ module apv_detect
     end
   end
 
+  // Load the beat registers every cycle, since in_valid_r marks the cycles that hold a beat
   always_ff @(posedge i_clk) begin
-    if (i_cells_valid) begin
-      in_beat_r.slot  <= slot_nxt;
-      in_beat_r.cells <= i_cells;
-      if (i_cells.row_first) begin
-        ctx_r[slot_nxt] <= i_eval_ctx[i_cells.frame_bit];
-      end
+    in_beat_r.slot                 <= slot_nxt;
+    in_beat_r.cells.row_first      <= i_cells.row_first;
+    in_beat_r.cells.row_last       <= i_cells.row_last;
+    in_beat_r.cells.frame_last_row <= i_cells.frame_last_row;
+    in_beat_r.cells.beat           <= i_cells.beat;
+    in_beat_r.cells.pix            <= i_cells.pix;
+    in_beat_r.cells.sat            <= i_cells.sat;
+    in_colsum_r                    <= i_cells.colsum;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cells_valid && i_cells.row_first) begin
+      ctx_r[slot_nxt]   <= i_eval_ctx[i_cells.frame_bit];
+      row_y_r[slot_nxt] <= i_cells.y;
     end
   end
 
@@ -104,7 +115,7 @@ module apv_detect
       .i_valid(in_valid_r),
       .i_row_first(in_beat_r.cells.row_first),
       .i_beat(in_beat_r.cells.beat),
-      .i_colsum(in_beat_r.cells.colsum),
+      .i_colsum(in_colsum_r),
       .i_ref16(ctx_r[in_beat_r.slot].detect.ref16),
       .o_ready(prime_ready),
       .o_mean(prime_mean),
@@ -143,32 +154,30 @@ module apv_detect
       .o_sums      (sums)
   );
 
-  // Alternate rows between two window lines
-  assign line_push[0] = sums_valid && !sums.beat.slot[0];
-  assign line_push[1] = sums_valid && sums.beat.slot[0];
-
-  for (genvar index = 0; index < 2; index++) begin : g_line
-    apv_detect_line u_line (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (line_push[index]),
-        .i_sums (sums),
-        .o_line (line[index]),
-        .o_fresh(line_fresh[index])
-    );
-  end
+  // Line up the window sums of neighbouring beats
+  apv_detect_line u_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (sums_valid),
+      .i_sums (sums),
+      .o_line (line),
+      .o_shift(line_shift),
+      .o_fresh(line_fresh)
+  );
 
   // Test each cell against its background
   apv_detect_thresh u_thresh (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_ctx     (ctx_r),
+      .i_row_y   (row_y_r),
       .i_line    (line),
+      .i_shift   (line_shift),
       .i_fresh   (line_fresh),
       .o_valid   (result_valid),
       .o_sof     (result_sof),
       .o_sof_ctx (result_sof_ctx),
-      .o_lane    (result_lane),
+      .o_peak    (result_peak),
       .o_eof     (result_eof),
       .o_eof_info(result_eof_info),
       .o_slot    (result_slot)
@@ -223,17 +232,17 @@ module apv_detect
     queue_valid[0]         = result_valid && result_sof;
     queue_entry[0].kind    = ENTRY_SOF;
     queue_entry[0].payload = ENTRY_PAYLOAD_W'(result_sof_ctx);
-    for (int lane = 0; lane < LANES; lane++) begin
-      queue_valid[lane+1]         = result_valid && result_lane[lane].peak;
-      queue_entry[lane+1].kind    = ENTRY_PEAK;
-      queue_entry[lane+1].payload = result_lane[lane].data;
+    for (int cand = 0; cand < CANDS; cand++) begin
+      queue_valid[cand+1]         = result_valid && result_peak[cand].peak;
+      queue_entry[cand+1].kind    = ENTRY_PEAK;
+      queue_entry[cand+1].payload = result_peak[cand].data;
     end
-    queue_valid[LANES+1]         = result_valid && result_eof;
-    queue_entry[LANES+1].kind    = ENTRY_EOF;
-    queue_entry[LANES+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
-    queue_valid[LANES+2]         = stop_fire;
-    queue_entry[LANES+2].kind    = ENTRY_STOP;
-    queue_entry[LANES+2].payload = '0;
+    queue_valid[CANDS+1]         = result_valid && result_eof;
+    queue_entry[CANDS+1].kind    = ENTRY_EOF;
+    queue_entry[CANDS+1].payload = ENTRY_PAYLOAD_W'(result_eof_info);
+    queue_valid[CANDS+2]         = stop_fire;
+    queue_entry[CANDS+2].kind    = ENTRY_STOP;
+    queue_entry[CANDS+2].payload = '0;
   end
 
   apv_detect_queue #(
@@ -309,6 +318,11 @@ module apv_detect
       i_cells_valid |-> i_cells.row_first == (i_cells.beat == '0)
                      && (i_cells.row_first || (i_cells.beat == last_beat_r + 1'b1)))
   else $error("apv_detect cells beats out of row order");
+
+  a_row_constant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cells_valid && !i_cells.row_first |-> i_cells.y == row_y_r[slot_r])
+  else $error("apv_detect row number changed inside a row");
 
   a_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,6 +24,8 @@ module apv_detect_window
   // Scale stage
   logic                                                  scale_valid_r;
   det_beat_t                                             scale_beat_r;
+  logic      [    LANES-1:0][COLSUM_W-1:0]               in_colsum;
+  logic      [    LANES-1:0][COLSUM_W-1:0]               scale_colsum_r;
   logic      [ COLSUM_W-1:0]                             scale_mean_r;
   logic      [ COLSUM_W-1:0]                             scale_dev_r;
   logic      [ SCALED_W-1:0]                             scale_limit_r;
@@ -112,24 +114,32 @@ module apv_detect_window
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      scale_beat_r  <= i_beat;
-      scale_ref16_r <= in_ref16;
-      scale_mean_r  <= ref_mean;
-      scale_dev_r   <= ref_dev;
-      scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
+  // Form the column sums from the pixels of the three rows
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_colsum[lane] = column_sum(i_beat.cells.pix[0][lane], i_beat.cells.pix[1][lane],
+                                   i_beat.cells.pix[2][lane]);
     end
+  end
+
+  // Stage data registers load every cycle, and the valid bits mark the cycles that hold a beat
+  always_ff @(posedge i_clk) begin
+    scale_beat_r <= i_beat;
+    scale_colsum_r <= in_colsum;
+    scale_ref16_r <= in_ref16;
+    scale_mean_r <= ref_mean;
+    scale_dev_r <= ref_dev;
+    scale_limit_r <= fp_scale(16'(ref_mean), in_censor);
   end
 
   // Compare cells against the limit
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      over[lane] = SCALED_W'(scale_beat_r.cells.colsum[lane]) > scale_limit_r;
-      if (scale_beat_r.cells.colsum[lane] > scale_mean_r) begin
-        distance[lane] = scale_beat_r.cells.colsum[lane] - scale_mean_r;
+      over[lane] = SCALED_W'(scale_colsum_r[lane]) > scale_limit_r;
+      if (scale_colsum_r[lane] > scale_mean_r) begin
+        distance[lane] = scale_colsum_r[lane] - scale_mean_r;
       end else begin
-        distance[lane] = scale_mean_r - scale_beat_r.cells.colsum[lane];
+        distance[lane] = scale_mean_r - scale_colsum_r[lane];
       end
     end
   end
@@ -141,7 +151,7 @@ module apv_detect_window
     run_nxt     = scale_beat_r.cells.row_first ? '0 : run_r;
     reprime_nxt = scale_beat_r.cells.row_first ? '0 : reprime_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      accept[lane]     = scale_beat_r.cells.colsum[lane];
+      accept[lane]     = scale_colsum_r[lane];
       accept_dev[lane] = distance[lane];
       if (reprime_nxt != '0) begin
         reprime_nxt = reprime_nxt - 1'b1;
@@ -176,12 +186,10 @@ module apv_detect_window
   end
 
   always_ff @(posedge i_clk) begin
-    if (scale_valid_r) begin
-      censor_beat_r  <= scale_beat_r;
-      censor_ref16_r <= scale_ref16_r;
-      accept_r       <= accept;
-      accept_dev_r   <= accept_dev;
-    end
+    censor_beat_r  <= scale_beat_r;
+    censor_ref16_r <= scale_ref16_r;
+    accept_r       <= accept;
+    accept_dev_r   <= accept_dev;
   end
 
   // Subtract the cells leaving the window and form prefix sums
@@ -216,17 +224,15 @@ module apv_detect_window
   end
 
   always_ff @(posedge i_clk) begin
-    if (censor_valid_r) begin
-      prefix_beat_r   <= censor_beat_r;
-      prefix_sum_r[0] <= delta_sum[0];
-      prefix_sum_r[1] <= delta_sum[0] + delta_sum[1];
-      prefix_sum_r[2] <= delta_sum[0] + delta_sum[1] + delta_sum[2];
-      prefix_sum_r[3] <= (delta_sum[0] + delta_sum[1]) + (delta_sum[2] + delta_sum[3]);
-      prefix_dev_r[0] <= delta_dev[0];
-      prefix_dev_r[1] <= delta_dev[0] + delta_dev[1];
-      prefix_dev_r[2] <= delta_dev[0] + delta_dev[1] + delta_dev[2];
-      prefix_dev_r[3] <= (delta_dev[0] + delta_dev[1]) + (delta_dev[2] + delta_dev[3]);
-    end
+    prefix_beat_r   <= censor_beat_r;
+    prefix_sum_r[0] <= delta_sum[0];
+    prefix_sum_r[1] <= delta_sum[0] + delta_sum[1];
+    prefix_sum_r[2] <= delta_sum[0] + delta_sum[1] + delta_sum[2];
+    prefix_sum_r[3] <= (delta_sum[0] + delta_sum[1]) + (delta_sum[2] + delta_sum[3]);
+    prefix_dev_r[0] <= delta_dev[0];
+    prefix_dev_r[1] <= delta_dev[0] + delta_dev[1];
+    prefix_dev_r[2] <= delta_dev[0] + delta_dev[1] + delta_dev[2];
+    prefix_dev_r[3] <= (delta_dev[0] + delta_dev[1]) + (delta_dev[2] + delta_dev[3]);
   end
 
   // Accumulate the running sums, restarting at each row
@@ -243,15 +249,18 @@ module apv_detect_window
 
   always_ff @(posedge i_clk) begin
     if (prefix_valid_r) begin
-      run_sum_r   <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
-      run_dev_r   <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
-      sums_r.beat <= prefix_beat_r;
-      for (int lane = 0; lane < LANES; lane++) begin
-        sums_r.level[lane] <= base_sum + SUM_W'(prefix_sum_r[lane]);
-        sums_r.deviation[lane] <= base_dev + SUM_W'(prefix_dev_r[lane]);
-      end
+      run_sum_r <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
+      run_dev_r <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
       end_sum_r[prefix_beat_r.cells.beat[1:0]] <= base_sum + SUM_W'(prefix_sum_r[LANES-1]);
       end_dev_r[prefix_beat_r.cells.beat[1:0]] <= base_dev + SUM_W'(prefix_dev_r[LANES-1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sums_r.beat <= prefix_beat_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sums_r.level[lane] <= base_sum + SUM_W'(prefix_sum_r[lane]);
+      sums_r.deviation[lane] <= base_dev + SUM_W'(prefix_dev_r[lane]);
     end
   end
 
