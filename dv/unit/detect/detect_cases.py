@@ -301,6 +301,29 @@ def case_row_start(stream, rng):
         stream.frame(cfg, to_codes(image))
 
 
+def case_row_start_gaps(stream, rng):
+    """Each line pauses after its first few beats, so a row starts while the tail of the row
+    before it still drains and then waits with the drain unfinished."""
+    for index in range(6):
+        ref16 = index % 2
+        cfg = Config(width=64 + 32 * (index % 3), height=24, black=40, ref16=ref16,
+                     guard=rng.randint(0, 3), k=random_factor(rng, -1, 1), min_amp=8)
+        image = flat(cfg, rng.randint(60, 200))
+        add_noise(image, rng, rng.randint(4, 16))
+        scatter(image, rng, cfg.width // 3, (40, 900), (0.6, 1.4))
+        codes = to_codes(image)
+        stream.idle(64)
+        stream.cfg(cfg)
+        beats = cfg.width // LANES
+        for y, row in enumerate(codes):
+            pause_after = 1 + (y + index) % 6
+            for beat in range(beats):
+                if beat == pause_after:
+                    stream.idle(2 + (y + index) % 5)
+                stream.beat(int(y == 0 and beat == 0), int(beat == beats - 1),
+                            row[LANES * beat:LANES * beat + LANES])
+
+
 def case_edge_ties(stream, rng):
     """Half means that meet the edge limit exactly: edge 1.0 on a noisy flat field and edge 2.0
     on a step to twice the level."""
@@ -545,6 +568,7 @@ CASES = {
     "stop_order": case_stop_order,
     "extreme_factors": case_extreme_factors,
     "row_start": case_row_start,
+    "row_start_gaps": case_row_start_gaps,
     "edge_ties": case_edge_ties,
     "flat_noise": case_flat_noise,
     "black_breaks": case_black_breaks,
