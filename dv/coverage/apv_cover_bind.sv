@@ -63,7 +63,9 @@ bind apv_detect_window apv_cover_window u_cover_window (
     .i_reprime_start(scale_valid_r && (reprime_r == '0) && (reprime_nxt != '0))
 );
 
-bind apv_detect_thresh apv_cover_thresh u_cover_thresh (
+bind apv_detect_thresh apv_cover_thresh #(
+    .CANDS(CANDS)
+) u_cover_thresh (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_edge_lead(mean_valid_r ? (mean_lead_ok_r & mean_lag_ok_r & edge_found & take_lead) : '0),

@@ -1,12 +1,12 @@
 // Threshold cover points
 
-module apv_cover_thresh
-  import apv_pkg::*;
-(
+module apv_cover_thresh #(
+    parameter int unsigned CANDS = 2
+) (
     input logic             i_clk,
     input logic             i_rst_n,
-    input logic [LANES-1:0] i_edge_lead,
-    input logic [LANES-1:0] i_edge_lag
+    input logic [CANDS-1:0] i_edge_lead,
+    input logic [CANDS-1:0] i_edge_lag
 );
 
   c_edge_lead :
