@@ -22,6 +22,10 @@ PROFILES = ("flow", "edges", "cluster", "tracks", "long", "crowded", "wrap", "fu
 PROFILE_WEIGHTS = (0.16, 0.13, 0.13, 0.13, 0.1, 0.07, 0.05, 0.05, 0.18)
 BEAT_BUDGET = 400_000
 
+# Profiles that take malformed-stream edits under --malformed, and the edits drawn
+STREAM_PROFILES = ("flow", "edges", "cluster", "tracks", "long")
+STREAM_EDITS = ("short_line", "long_line", "missing_tlast", "missing_sof", "extra_lines", "sof_inside")
+
 # Host back-pressure as (percent, longest burst), each leaving the host at least a fifth of the beats
 BACK_PRESSURE = ((0, 1), (10, 1), (10, 16), (30, 1), (30, 4), (30, 16), (60, 1), (60, 2), (80, 1))
 
@@ -399,6 +403,43 @@ def draw_case(seed_name, index):
     return profile, case
 
 
+def draw_edits(seed_name, index, profile, case):
+    """Malformed-stream edits for a case, from a generator of their own so the scene keeps its draws."""
+    scene = case["scene"]
+    if profile not in STREAM_PROFILES or "sensor" in case or scene["frames"] < 4:
+        return []
+    rng = np.random.default_rng(named_seed(f"{seed_name}:{index}:stream"))
+    height = case["registers"]["height"]
+    beats = case["registers"]["width"] // 4
+
+    # Keep edits out of frames with timed writes, whose beat positions assume lines of full length
+    busy = {write["at"]["frame"] for write in case.get("writes", []) if isinstance(write.get("at"), dict)}
+    free = [frame for frame in range(1, scene["frames"]) if frame not in busy]
+    edits = []
+    for frame in sorted(rng.permutation(free)[: int(rng.integers(1, 4))]):
+        if edits and frame - edits[-1]["frame"] < 3:
+            continue
+        kind = str(rng.choice(STREAM_EDITS))
+
+        # Cut no last frame short, because no later start of frame would ever close it
+        if kind == "sof_inside" and frame == scene["frames"] - 1:
+            kind = "short_line"
+        line = int(rng.choice([0, 1, height - 2, height - 1, int(rng.integers(0, height))]))
+        edit = {"frame": int(frame), "kind": kind}
+        if kind == "short_line":
+            edit.update(line=line, beats=int(rng.integers(1, beats)))
+        elif kind == "long_line":
+            edit.update(line=line, extra=int(rng.integers(1, 6)))
+        elif kind == "missing_tlast":
+            edit.update(line=line)
+        elif kind == "extra_lines":
+            edit.update(lines=int(rng.integers(1, 4)))
+        elif kind == "sof_inside":
+            edit.update(line=line, beat=int(rng.integers(1 if line == 0 else 0, beats)))
+        edits.append(edit)
+    return edits
+
+
 def read_text(path):
     try:
         return path.read_text(errors="replace")
@@ -445,27 +486,38 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per step")
     parser.add_argument("--profile", choices=PROFILES, help="keep only runs of this profile")
+    parser.add_argument("--malformed", action="store_true",
+                        help="add broken lines and frames to the flow, edges, cluster, tracks and long runs")
     args = parser.parse_args()
 
     build = Path(args.build).resolve()
     sim = build / "sim" / "Vapv_tb"
     if not sim.exists():
         sys.exit(f"soak: testbench binary {sim} not built")
-    case_folder = build / "soak" / args.seed
+    family = f"{args.seed}_malformed" if args.malformed else args.seed
+    case_folder = build / "soak" / family
     case_folder.mkdir(parents=True, exist_ok=True)
     run_tests.CASES_DIR = case_folder
 
-    # Draw every case first, so a run is named by its seed and index alone
+    # Draw every case first, so a run is named by its seed, index and edit switch alone
     names = {}
     for index in range(args.first, args.first + args.runs):
         profile, case = draw_case(args.seed, index)
         if args.profile and profile != args.profile:
             continue
-        name = f"soak_{args.seed}_{index}"
+        if args.malformed:
+            edits = draw_edits(args.seed, index, profile, case)
+            if not edits:
+                continue
+            case["stream"] = {"edits": edits}
+            case["description"] += " Its stream has broken lines and frames."
+        name = f"soak_{family}_{index}"
         case["name"] = name
         (case_folder / f"{name}.yaml").write_text(yaml.safe_dump(plain(case), sort_keys=False))
         names[name] = profile
-    print(f"soak: {len(names)} runs of seed {args.seed} on {args.jobs} jobs, cases in {case_folder}", flush=True)
+    edited = ", malformed streams" if args.malformed else ""
+    print(f"soak: {len(names)} runs of seed {args.seed}{edited} on {args.jobs} jobs, cases in {case_folder}",
+          flush=True)
 
     # Run each case as the test runner does, and report one line a run
     started = time.monotonic()
