@@ -11,8 +11,10 @@ import yaml
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "dv" / "soak"))
 
 import run_tests  # noqa: E402
+from soak import late_in_rtl  # noqa: E402
 
 
 def signature(reason):
@@ -115,6 +117,10 @@ def main():
         candidate["name"] = name
         (folder / f"{name}.yaml").write_text(yaml.safe_dump(candidate, sort_keys=False))
         _, passed, reason, seconds = run_tests.run_case(name, build, sim, args.timeout)
+
+        # Mark a failure that a late linking explains, because its records depend on timing
+        if not passed and late_in_rtl(build / "cases" / name):
+            reason = "late linking in the RTL"
         return name, passed, reason, seconds
 
     # Confirm the failure first
@@ -122,6 +128,8 @@ def main():
     if passed:
         sys.exit(f"reduce: {stem} passes, nothing to reduce")
     wanted = signature(reason)
+    if wanted == signature("late linking in the RTL"):
+        sys.exit(f"reduce: {stem} fails by a late linking, which depends on timing, so it is not reduced")
     print(f"reduce: {stem} fails as '{wanted}' ({seconds:.1f} s)", flush=True)
 
     # Take the first trim that fails the same way, then start over from it
