@@ -74,7 +74,7 @@ help:
 	@echo "  pnr         layout in the OpenROAD flow, BLOCK=<unit> for one unit (syn/pnr), outside CI"
 	@echo "  gls         gate-level simulation of the synthesized netlist (dv/gls), outside CI"
 	@echo "  gls-routed  unit testbench on one routed block, BLOCK=<unit> PNR_BUILD=<folder>, outside CI"
-	@echo "  soak        random scenes against the model, SOAK_SEEDS=<n> SOAK_SEED=<name>, outside CI"
+	@echo "  soak        random scenes against the model, SOAK_SEEDS=<n> SOAK_SEED=<name> SOAK_MALFORMED=1, outside CI"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TRACE=1 (FST waves, run with +trace)"
 	@echo "  KEEP_OBJECTS=1 keeps the object files of Verilator builds"
 
