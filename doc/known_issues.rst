@@ -84,3 +84,11 @@ Weaknesses found
      - A read and a write of the same word of an ``apv_ram_1r1w`` in one cycle is illegal and caught by an assertion, because the register-file macros do not state what such a read returns. The wrapper has no bypass.
    * - Count history flops
      - ``apv_tracks`` keeps a 32-entry history of frame counts (32 x 35 bits, with a valid bit and a run-end bit per entry) in flops for skipped linkings and run ends. It is not in the architecture's register list.
+   * - Record FIFO depth
+     - The record FIFO of ``apv_tracks`` holds 32 records but sits in a RAM of 64, two ``fakeregfile_64x64`` macros, because ``apv_ram_1r1w`` keeps an array of 4,096 bits or less in flops even when a macro shape is forced. Half of its 8,192 macro bits are unused. A forced shape that maps small arrays would give three ``fakeregfile_32x46`` macros and 4,416 bits. The top-level case ``single_frame_particle`` found the RAM's read and write of one word during reset, which the tracks unit testbench did not, and the RAM ports are gated by reset since.
+   * - Row tail drain in detection
+     - A row's tail drains behind the first beats of the next row when the sensor pauses just after that row begins. Only the detect unit testbench (``make unit-detect``, case ``row_start_gaps``) reaches that path, because the sensor model of the top-level testbench cannot place a pause at a chosen beat. 147 soak scenes at the top level passed on the design before the fix, which shows that the top-level tests do not find a fault there.
+   * - Soak scenes that go late
+     - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests.
+   * - Register flow control
+     - The AXI4-Lite slave takes one write and one read at a time, and its readies follow the state of each channel (Arua-PTV interface, Ports). The specification did not state this until this release. ``make unit-regs`` checks it at the ports of ``apv_regs`` every cycle, as the earlier testbench of the block's designer did.
