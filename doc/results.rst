@@ -42,7 +42,7 @@ Results
      - measured
    * - Linking time
      - at most 400,000 cycles a frame
-     - 269,232 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 138,847 to 140,189 with 8,172 to 8,192 live tracks
+     - 361,677 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 163,172 to 165,276 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - met
 
@@ -168,16 +168,16 @@ With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, 
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  21,522   0        0          21,520   0            21,917       8,159
-0           269,232  230,922  16,662     21,645   8,159        269,627      339
-1           139,915  101,746  16,627     21,539   8,172        140,310      238
-2           140,189  101,698  16,665     21,823   8,192        140,570      242
-3           139,426  101,152  16,637     21,634   8,192        139,837      215
-4           138,847  100,636  16,613     21,595   8,192        139,228      202
-5           138,987  100,646  16,611     21,727   8,192        139,380      209
+first pass  21,522   0        0          21,520   0            21,918       8,159
+0           361,677  323,367  16,662     21,645   8,159        362,073      339
+1           165,276  127,107  16,627     21,539   8,172        165,672      238
+2           164,800  126,309  16,665     21,823   8,192        165,182      242
+3           164,345  126,071  16,637     21,634   8,192        164,757      215
+4           163,172  124,961  16,613     21,595   8,192        163,554      202
+5           163,384  125,043  16,611     21,727   8,192        163,778      209
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 269,232 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 140,000 cycles. The update pass takes about 2,500 cycles more than in the release before, because the store request of its walk now leaves from a register, which adds a cycle to each record chain. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 361,677 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than in the release before, because each search lane now holds seven jobs in flight instead of twelve, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
 False peaks at a wall and a glare band
 --------------------------------------

@@ -24,7 +24,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 - Every detected particle that no track takes starts a one-point track and leaves as NEW in the batch of its own frame, so TRK, NEW and END records of a frame share one batch and every frame's accounting closes in it.
 - Two search lanes with seven jobs in flight each. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
 - A coast and end pass that ends just enough coasting tracks for every particle to find a track slot, a linking deadline with a late path that still reports every particle, a skip path for long host stalls with a flagged loss of counts, and a stop path that flushes every track.
-- Storage in 71 SRAM macros of the PDK, every macro pin driven from a flop of its own column. Simulation models of the macros, written to their Liberty pins, let every top-level case run on the macros too.
+- Storage in 73 SRAM macros of the PDK, every macro pin driven from a flop of its own column. Simulation models of the macros, written to their Liberty pins, let every top-level case run on the macros too.
 - Shadow registers committed at the start of frame, STAT counters, linking time registers and a level interrupt. The C register header is `sw/apv_regs.h`.
 
 ## Documents
@@ -63,10 +63,10 @@ make lint test elab mutants coverage formal
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 269,232 cycles in the worst linking (the first of the run, 8,159 one-point tracks), about 140,000 with 8,192 live tracks | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,908,160 macro bits in 71 macros (2,797,565 array bits) | `synth` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 361,677 cycles in the worst linking (the first of the run, 8,159 one-point tracks), 163,172 to 165,276 with 8,172 to 8,192 live tracks | `measure-linktime` |
+| SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +84.5 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | +151.6 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed with 0 DRC and no negative slack at either corner (worst setup +129.3 ps, worst hold +0.8 ps); `apv_pstore`, `apv_tracks`, `apv_detect`, `apv_search` and the top not laid out to the end | `pnr BLOCK=<unit>`, `pnr-report` |
 
 The block synthesizes to 303,727 standard cells and 52,033 flops (`make synth`). The synthesized netlist of the release before this one passed `vortex_small` and `reset_mid_frame` against the model and left reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). This release's netlist has not finished a gate-level run. Routed netlists of earlier revisions of `apv_regs` and `apv_fit` passed their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
