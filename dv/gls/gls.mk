@@ -12,6 +12,7 @@ GLS_CASES ?= vortex_small reset_mid_frame
 GLS_RESET_CYCLES ?= 200
 GLS_IDLE_CYCLES ?= 50
 GLS_TIMEOUT ?= 14400
+GLS_CXX_OPT ?= -O0
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -20,15 +21,19 @@ GLS_FLAT_DIR := $(GLS_DIR)/flat
 GLS_FLAT := $(GLS_FLAT_DIR)/$(TOP)_flat.v
 GLS_MACRO_MODELS = $(filter-out dv/sram/apv_%,$(SRAM_MODELS))
 
+# Compile the model's C++ unoptimized. At Verilator's -Os, g++ spent about an hour on the
+# flattened netlist with two jobs, against seven minutes at -O0, for runs about nine times slower.
 GLS_VERILATOR_FLAGS := --binary --timing --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style \
 	--top-module $(TB_TOP) -Idv/tb \
-	--build-jobs $(JOBS) -Mdir $(GLS_SIM_DIR) -o V$(TB_TOP)
+	--build-jobs $(JOBS) -MAKEFLAGS OPT_FAST=$(GLS_CXX_OPT) -Mdir $(GLS_SIM_DIR) -o V$(TB_TOP)
 
 .PHONY: gls gls-sim gls-cases gls-reset gls-netlist
 
+# Make the netlist once, so that a failed synthesis is not run again for the reset check
 gls:
+	@$(MAKE) --no-print-directory gls-netlist || { echo "gls: FAILED, no netlist to simulate"; exit 1; }
 	@status=0; \
 	$(MAKE) --no-print-directory gls-cases || status=1; \
 	$(MAKE) --no-print-directory gls-reset || status=1; \
