@@ -75,9 +75,7 @@ Weaknesses found
    * - Linking time margin
      - Each search lane keeps seven jobs in flight, which brings the lane to 44,287 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. The first linking of a run, with about 8,159 one-point tracks, then takes 361,678 cycles in ``make measure-linktime`` against the specification's limit of 400,000, a margin of about 10%. Eight jobs per lane gave 329,948 cycles but 52,350 cells. The figure is measured at the birth radius of the measurement (20 pixels). At the legal maximum of 24 pixels a one-point search reads more records, and that linking time was not measured. A linking that runs over ends its unsearched one-point tracks late and still reports every particle.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator, and both passed against the model on the netlist of the release before this one. On this release's netlist the run was started but had not finished when the release was made. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed netlists of ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) pass three runs each. The routed netlists of ``apv_fit`` and ``apv_assign`` from ea86b8b were not simulated, because their unit testbenches have changed with the RTL since (the narrower peak FIFO entry, the abort input of ``apv_assign``). The netlists of ``apv_assign`` after global routing, of ``apv_pstore`` after clock tree synthesis and the synthesized ``apv_tracks`` also pass their unit testbenches, but no routed netlist of those blocks, nor any netlist of ``apv_ingest`` (which has no unit testbench), ``apv_detect`` or ``apv_search``, has been simulated. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist. Those runs used the RTL of their layouts, and every one of those units has changed since.
-   * - Tracks testbench scenarios tuned to their seeds
-     - The stall lengths of the lost, storewait, stoplost and giveup modes of ``make unit-tracks`` are fixed, and they reach their purpose (counts lost, a linking given up) on the seeds listed in ``dv/unit/tracks/unit.mk``. On 30 other seeds (200 to 229) every run passed its record checks, but 60 of 240 runs missed their purpose and were reported as such. The walk's handling of store answers held back beyond the fixed latency is exercised only by the two storewait runs, because at the top level the walk is alone on its store port and its answers always take four cycles.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on this release's netlist (8e0b72f, 208,071 cells), which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1, whose RTL and testbench are this release's, passes three runs. The routed ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) passed three runs each on RTL that has changed since. No routed netlist of ``apv_pstore``, ``apv_tracks``, ``apv_fit`` or ``apv_regs`` of this release's RTL has been simulated, because their layouts have not finished. No netlist of ``apv_ingest`` (no unit testbench), ``apv_detect`` or ``apv_search`` has been simulated either, and ``gls-routed`` does not link the lane macro of ``apv_search``. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Unit outputs through logic
      - ``make elab`` finds every unit output that a unit input reaches within the cycle, but not an output that leaves through logic behind the unit's flops, which the output budget of 400 ps after the edge can still fail. The live track count of ``apv_tracks`` was such an output and is registered since. Other outputs of this kind are found only by a layout of their unit. The idle output of a search lane, and the job ready and idle outputs of ``apv_search``, are such outputs, each a small AND of flops, and ``apv_detect`` and ``apv_search`` have not had a layout to the end.
    * - Register file collisions

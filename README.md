@@ -69,6 +69,6 @@ make lint test elab mutants coverage formal
 | Timing at 480 MHz, slow corner | no negative slack | +151.6 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed with 0 DRC and no negative slack at either corner (worst setup +129.3 ps, worst hold +0.8 ps); `apv_pstore`, `apv_tracks`, `apv_detect`, `apv_search` and the top not laid out to the end | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 208,071 standard cells and 36,900 flops (`make synth` on 8e0b72f, whose RTL is this release's). Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of the release before this one passed `vortex_small` and `reset_mid_frame` against the model and left reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). This release's netlist has not finished a gate-level run. Routed netlists of earlier revisions of `apv_regs` and `apv_fit` passed their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 208,071 standard cells and 36,900 flops (`make synth` on 8e0b72f, whose RTL is this release's). Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. This release's synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlist of `apv_assign` passes its unit testbench (`make gls-routed`), and no other routed block of this release has been simulated. See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
