@@ -80,25 +80,25 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of this release, with the 69 cases. The cases and the report took 839 s, side by side with the other CI targets.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of fe04f1d, whose RTL is this release's, with 69 cases. The case ``lattice_two_maxima_per_beat`` was added after that run and is not counted. The cases and the report took 1,213 s, side by side with the other CI targets and two layouts.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
 =========  ====================  =====================
 assign     213 of 213, 100.0%    60 of 60, 100.0%
-common     64 of 64, 100.0%      253 of 256, 98.8%
-detect     433 of 433, 100.0%    118 of 118, 100.0%
+common     64 of 64, 100.0%      259 of 262, 98.9%
+detect     495 of 495, 100.0%    111 of 112, 99.1%
 fit        384 of 390, 98.5%     101 of 102, 99.0%
 ingest     230 of 230, 100.0%    74 of 74, 100.0%
 pstore     293 of 293, 100.0%    72 of 72, 100.0%
 regs       209 of 245, 85.3%     52 of 56, 92.9%
-search     687 of 694, 99.0%     208 of 210, 99.0%
+search     696 of 701, 99.3%     214 of 216, 99.1%
 top        9 of 9, 100.0%        0 of 0
-tracks     975 of 975, 100.0%    289 of 292, 99.0%
-total      3497 of 3546, 98.6%   1227 of 1240, 99.0%
+tracks     993 of 993, 100.0%    297 of 300, 99.0%
+total      3586 of 3633, 98.7%   1240 of 1254, 98.9%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 95.8% (730 of 762). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 7, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 96.1% (767 of 798). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 8, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below. The one missed branch of ``apv_detect`` is the arm of the window line that clears a place behind the next row's first beats while the line drains (``apv_detect_line``), which only the detect unit testbench reaches.
 
 Exclusions
 ----------

@@ -17,7 +17,7 @@ Missed targets and checks not run
    * - Layout (``make pnr``)
      - Missed after two attempts over two sessions, and resolved with the miss listed. Four units are laid out to the end, routed with no DRC violation and no negative setup or hold slack at either corner: ``apv_regs`` (laid out from 8b436de), ``apv_ingest`` (16effe1), ``apv_fit`` (ea86b8b, with hold repaired to a margin of 10 ps) and ``apv_assign`` (ea86b8b, with its readies from flops). The worst setup slack among them is +129.3 ps and the worst hold slack +0.8 ps. ``apv_pstore`` and ``apv_tracks`` missed setup on outputs that depended on inputs within the cycle (-1,840 ps and -1,220 ps after clock tree synthesis). No unit output depends on a unit input since this release (``make elab`` checks it), and both units were laid out again without reaching the end. ``apv_pstore`` (b1679f2) stopped at clock tree synthesis, where hold repair reached the resizer's buffer limit with -181.4 ps of hold left at the write-data pins of its record RAM macros and -49.6 ps of setup on two bits of ``o_desc``. ``apv_tracks`` (f5009d6) had -429.0 ps of setup after clock tree synthesis, the worst on its live track count, which is registered since, and was still in global route when this release was made. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs, and the stage each run reached, are listed in ``syn/pnr/README.rst``.
    * - CI run time
-     - ``.ci/run`` took 18.7 minutes (1,120 s) on a clean clone of 3ffe7d2 with an empty environment, on an otherwise idle 8-core machine, against a budget of 40 minutes, and left 388 MB in its build folder. On a clean clone of this release's RTL it took 28.6 minutes (1,714 s), beside a layout on three cores for its first 20 minutes and a gate-level build. It runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine: an earlier version of the same changes took 50 minutes beside other builds at a load of 16 to 30. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
+     - ``.ci/run`` took 37.1 minutes (2,228 s) on a clean clone of fe04f1d with an empty environment, against a budget of 40 minutes, beside two layouts on three cores each, a gate-level run and the target measurements, at a load of 13 to 17 on 8 cores. It left 384 MB in its build folder. ``make mutants`` set that time, with 2,225 s of wall clock for its 35 rows. An earlier release took 18.7 minutes on an otherwise idle machine, and this release was not timed on one. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
 
