@@ -14,6 +14,7 @@ FLOP_GROUPS = 10
 MUL_LIMIT = 8
 DIVIDER_LIMIT = 1
 FLOP_MAX_BITS = 4096
+BLOCK_CELL_LIMIT = 50_000
 CLOCK_PS = 2083
 IO_FRACTION = 0.2
 DIVIDER_SOURCE = "rtl/fit/apv_fit_div.sv"
@@ -159,6 +160,31 @@ def read_units(path, top):
     return units
 
 
+def read_flow_stat(path):
+    """Cells, flops and macros of one block in the flow's synthesis report."""
+    text = path.read_text()
+    total = re.search(r"^\s*(\d+)\s+\S+\s+cells$", text, re.M)
+    if not total:
+        raise ReportError(f"{path} gives no cell count")
+    kinds = collections.Counter()
+    for match in re.finditer(r"^\s*(\d+)\s+\S+\s+([A-Za-z_]\w*)$", text, re.M):
+        kinds[match.group(2)] += int(match.group(1))
+    return {
+        "cells": int(total.group(1)),
+        "flops": sum(n for kind, n in kinds.items() if FLOP_TYPE.match(kind)),
+        "macros": sum(n for kind, n in kinds.items() if MACRO_TYPE.match(kind)),
+    }
+
+
+def read_blocks(pnr, nicknames):
+    """The flow's figures of every hardened block that has a synthesis report under pnr."""
+    blocks = {}
+    for nickname in nicknames:
+        path = pnr / "reports" / "asap7" / nickname / "base" / "synth_stat.txt"
+        blocks[nickname] = read_flow_stat(path) if path.is_file() else None
+    return blocks
+
+
 def flop_groups(flop_names):
     """Flops per register, a register being a flop name without its bit indices."""
     groups = collections.Counter()
@@ -227,6 +253,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", default="apv_top")
+    parser.add_argument("--pnr", type=Path, help="layout folder that holds the flow's synthesis reports")
+    parser.add_argument("--blocks", nargs="*", default=[], help="flow nicknames of the hardened blocks")
     args = parser.parse_args()
     out = args.dir
     lines = []
@@ -242,6 +270,7 @@ def main():
         units = read_units(out / "units.json", args.top)
         area = read_area(out / "stat.txt")
         timing = {tag: read_timing(out, tag) for tag in ("sta", "sta_light")}
+        blocks = read_blocks(args.pnr, args.blocks) if args.pnr else {}
         seconds = {tool: read_value(out / f"{tool}_seconds.txt") for tool in ("yosys", "sta", "sta_light")}
     except ReportError as error:
         print(f"synth: FAILED, {error}")
@@ -273,6 +302,29 @@ def main():
     for unit, figures in sorted(units.items(), key=lambda item: -item[1]["cells"]):
         unit_flops = top_flops if unit == "(top)" else flop_units.get(unit, 0)
         say(f"    {unit:<20} {figures['cells']:>9,} {unit_flops:>9,} {figures['macros']:>7,}")
+
+    # Hardened blocks, as the layout flow synthesizes them
+    if blocks:
+        say(f"  hardened blocks: the flow's synthesis in {args.pnr} against the limit of "
+            f"{BLOCK_CELL_LIMIT:,} cells, beside the unit above")
+        say(f"    {'block':<20} {'flow cells':>10} {'flops':>9} {'macros':>7} {'unit cells':>10}  check")
+        unchecked = []
+        for nickname, figures in blocks.items():
+            block = nickname.removeprefix(f"{args.top}_")
+            unit = units.get("u_" + block.removeprefix("apv_"))
+            unit_cells = f"{unit['cells']:>10,}" if unit else f"{'n/a':>10}"
+            if figures is None:
+                unchecked.append(block)
+                say(f"    {block:<20} {'not run':>10} {'':>9} {'':>7} {unit_cells}  unchecked")
+                continue
+            verdict = "within" if figures["cells"] <= BLOCK_CELL_LIMIT else "ABOVE"
+            say(f"    {block:<20} {figures['cells']:>10,} {figures['flops']:>9,} {figures['macros']:>7,} "
+                f"{unit_cells}  {verdict}")
+            if figures["cells"] > BLOCK_CELL_LIMIT:
+                failures.append(f"{block} has {figures['cells']:,} cells in the flow, above {BLOCK_CELL_LIMIT:,}")
+        if unchecked:
+            say(f"    no flow synthesis, size unchecked: {', '.join(unchecked)} "
+                f"(make pnr BLOCK=<unit> PNR_STEP=synth)")
     say(f"  {FLOP_GROUPS} largest flop groups")
     for group, count in flop_groups(flop_names).most_common(FLOP_GROUPS):
         say(f"    {count:>7,}  {group}")

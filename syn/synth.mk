@@ -1,6 +1,7 @@
 # Synthesis and timing of the full-size design
 
 SYN_DIR := $(BUILD)/synth
+SYN_PNR_DIR ?= $(abspath $(BUILD))/pnr
 STA ?= sta
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 SYN_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
@@ -54,4 +55,5 @@ synth:
 	@echo "synth: opensta, slow corner, macro input pins at one gate load"
 	$(call syn_sta,sta_light,$(SYN_LIGHT_LIBS))
 	@echo "synth: report $(SYN_DIR)/report.txt"
-	@$(PYTHON) syn/apv_synth_report.py --dir $(SYN_DIR) --top $(TOP)
+	@$(PYTHON) syn/apv_synth_report.py --dir $(SYN_DIR) --top $(TOP) \
+	  $(if $(and $(PNR_REPORTED),$(filter apv_top,$(TOP))),--pnr $(SYN_PNR_DIR) --blocks $(PNR_REPORTED))

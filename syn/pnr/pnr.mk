@@ -27,7 +27,7 @@ define pnr_block
 
 endef
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-gather
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -60,3 +60,21 @@ PNR_REPORTED = $(foreach block,$(PNR_BLOCKS),$(foreach part,$(PNR_PARTS_$(block)
 
 pnr-report:
 	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(if $(BLOCK),$(foreach part,$(PNR_PARTS_$(BLOCK)),apv_top_$(BLOCK)_$(part)) apv_top_$(BLOCK),$(PNR_REPORTED) apv_top)
+
+# Link the blocks of other build folders into this one, so that one report and the top see them all.
+# A block found in several folders comes from the last one named, and a block laid out in this
+# folder itself is never replaced.
+pnr-gather:
+	@test -n "$(PNR_FROM)" || { echo "pnr-gather: name the build folders in PNR_FROM"; exit 1; }
+	@for from in $(abspath $(PNR_FROM)); do \
+	  test -d $$from/pnr/logs/asap7 || { echo "pnr-gather: no layout in $$from"; exit 1; }; \
+	  for block in $$(ls $$from/pnr/logs/asap7); do \
+	    for kind in logs reports results objects; do \
+	      target=$(PNR_DIR)/$$kind/asap7/$$block; \
+	      if [ -e $$target ] && [ ! -L $$target ]; then echo "pnr-gather: $$block is laid out here, kept"; break; fi; \
+	      mkdir -p $(PNR_DIR)/$$kind/asap7; rm -f $$target; \
+	      if [ -d $$from/pnr/$$kind/asap7/$$block ]; then ln -s $$from/pnr/$$kind/asap7/$$block $$target; fi; \
+	    done; \
+	    test -L $(PNR_DIR)/logs/asap7/$$block && echo "pnr-gather: $$block from $$from"; \
+	  done; \
+	done; true
