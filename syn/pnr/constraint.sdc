@@ -4,6 +4,11 @@ set period 2083
 create_clock -name clk -period $period [get_ports i_clk]
 set inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
+# The paths between units are timed here through the abstracts of the blocks. Each abstract carries
+# its block's clock insertion delay (min and max clock tree path), which clock tree synthesis of the
+# top balances, and its own port timing, so the unit port budgets and the clock balance that every
+# block SDC assumes are checked here and need no constraint of their own.
+
 # Budget the chip ports
 # The logic outside the block gets a fifth of the period (417 ps) on either side of every port, as in
 # synthesis. At the fast corner the earliest input is an outside flop's clock-to-output, about 40 ps,
