@@ -307,10 +307,10 @@ def main():
     if blocks:
         say(f"  hardened blocks: the flow's synthesis in {args.pnr} against the limit of "
             f"{BLOCK_CELL_LIMIT:,} cells, beside the unit above")
-        say(f"    {'block':<20} {'flow cells':>10} {'flops':>9} {'macros':>7} {'unit cells':>10}  check")
+        say(f"    {'block':<20} {'flow cells':>10} {'flops':>9} {'macros':>7} {'unit cells':>10}  limit")
         unchecked = []
         for nickname, figures in blocks.items():
-            block = nickname.removeprefix(f"{args.top}_")
+            block = "apv_" + nickname.split("_apv_")[-1]
             unit = units.get("u_" + block.removeprefix("apv_"))
             unit_cells = f"{unit['cells']:>10,}" if unit else f"{'n/a':>10}"
             if figures is None:
