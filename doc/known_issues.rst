@@ -13,9 +13,19 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing after placement
-     - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +84.5 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +151.6 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
-     - Missed after two attempts over two sessions, and resolved with the miss listed. Four units are laid out to the end, routed with no DRC violation and no negative setup or hold slack at either corner: ``apv_regs`` (laid out from 8b436de), ``apv_ingest`` (16effe1), ``apv_fit`` (ea86b8b, with hold repaired to a margin of 10 ps) and ``apv_assign`` (ea86b8b, with its readies from flops). The worst setup slack among them is +129.3 ps and the worst hold slack +0.8 ps. ``apv_pstore`` and ``apv_tracks`` missed setup on outputs that depended on inputs within the cycle (-1,840 ps and -1,220 ps after clock tree synthesis). No unit output depends on a unit input since this release (``make elab`` checks it), and both units were laid out again without reaching the end. ``apv_pstore`` (b1679f2) stopped at clock tree synthesis, where hold repair reached the resizer's buffer limit with -181.4 ps of hold left at the write-data pins of its record RAM macros and -49.6 ps of setup on two bits of ``o_desc``. ``apv_tracks`` (f5009d6) had -429.0 ps of setup after clock tree synthesis, the worst on its live track count, which is registered since, and was still in global route when this release was made. ``apv_detect``'s threshold stage missed after two attempts (pin placement, then stopped in detailed routing for memory; best -3.5 ps after global route, on the design before the storage remapping). ``apv_search``'s lane maps to 84,486 cells and needs a finer split, which is not set up. The top was not run, because it needs the abstract of every unit. The units changed after their runs, and the stage each run reached, are listed in ``syn/pnr/README.rst``.
+     - Missed after more than two attempts at every block that has not passed, and resolved with the miss listed. The best figure of each block, with the commit laid out:
+
+       - ``apv_assign`` (32023d1, the RTL of this release) is routed with no DRC violation and no negative slack at either corner, worst setup +177.5 ps and worst hold +11.1 ps, and its routed netlist passes its unit testbench.
+       - ``apv_regs`` (8b436de), ``apv_ingest`` (16effe1) and ``apv_fit`` (ea86b8b) passed on earlier RTL and were not laid out again. The flow synthesizes each well under 50,000 cells.
+       - ``apv_pstore`` (dd32eea, the RTL of this release) passed global route with +1.9 ps of setup and +10.2 ps of hold, after its macros were spaced 12 um apart so that the clock buffers of the macros stay beside them. It was in detailed route, at 17.4 GB, when this release was made. The earlier runs stopped at clock tree synthesis with -181.4 ps of hold at the record RAM pins, the cause being described in ``syn/pnr/README.rst``. The macro clock tree is still not balanced (the record RAM clocks arrive 666 to 971 ps after the edge at the fast corner, against 736 ps at their pin flops), and hold repair closes the gap with 6,631 buffers.
+       - ``apv_tracks`` (2be38eb) had -216.4 ps of setup (-1,245.1 ps over 15 endpoints) after clock tree synthesis, worst on ``o_link_perf_valid``, which leaves the unit through four levels of OR gates from the late-pending register of its batch stage. It was stopped after global route for memory.
+       - The search lane (ebe7007) had -140.4 ps of setup after clock tree synthesis on one endpoint, ``o_idle``, which leaves the lane through five levels of OR gates. It was stopped in global route for memory, and ``apv_search`` itself, which places the lane twice, was not run.
+       - ``apv_detect`` (bcf2f05, 43,870 cells in the flow, laid out whole) was not run for want of a free slot.
+       - The top was not run, because it reads the abstract of every block and only ``apv_assign`` has one of this release's RTL.
+
+       The fix for ``apv_tracks`` and the search lane is to send ``o_link_perf_valid`` and ``o_idle`` from flops. Two layouts at most fit on the machine at once, and the reduced blocks were ready two hours before the end of the session, so no block could be laid out twice this session.
    * - CI run time
      - ``.ci/run`` took 37.1 minutes (2,228 s) on a clean clone of fe04f1d with an empty environment, against a budget of 40 minutes, beside two layouts on three cores each, a gate-level run and the target measurements, at a load of 13 to 17 on 8 cores. It left 384 MB in its build folder. ``make mutants`` set that time, with 2,225 s of wall clock for its 35 rows. An earlier release took 18.7 minutes on an otherwise idle machine, and this release was not timed on one. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
@@ -77,7 +87,7 @@ Weaknesses found
    * - Gate-level simulation
      - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on this release's netlist (8e0b72f, 208,071 cells), which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1, whose RTL and testbench are this release's, passes three runs. The routed ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) passed three runs each on RTL that has changed since. No routed netlist of ``apv_pstore``, ``apv_tracks``, ``apv_fit`` or ``apv_regs`` of this release's RTL has been simulated, because their layouts have not finished. No netlist of ``apv_ingest`` (no unit testbench), ``apv_detect`` or ``apv_search`` has been simulated either, and ``gls-routed`` does not link the lane macro of ``apv_search``. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Unit outputs through logic
-     - ``make elab`` finds every unit output that a unit input reaches within the cycle, but not an output that leaves through logic behind the unit's flops, which the output budget of 400 ps after the edge can still fail. The live track count of ``apv_tracks`` was such an output and is registered since. Other outputs of this kind are found only by a layout of their unit. The idle output of a search lane, and the job ready and idle outputs of ``apv_search``, are such outputs, each a small AND of flops, and ``apv_detect`` and ``apv_search`` have not had a layout to the end.
+     - ``make elab`` finds every unit output that a unit input reaches within the cycle, but not an output that leaves through logic behind the unit's flops, which the output budget of 400 ps after the edge can still fail. The live track count of ``apv_tracks`` was such an output and is registered since. Other outputs of this kind are found only by a layout of their unit. The idle output of a search lane, the job ready and idle outputs of ``apv_search`` and the linking figures valid output of ``apv_tracks`` are such outputs, and the layouts of the search lane and of ``apv_tracks`` missed on two of them (Layout, above). ``apv_detect`` has not had a layout.
    * - Register file collisions
      - A read and a write of the same word of an ``apv_ram_1r1w`` in one cycle is illegal and caught by an assertion, because the register-file macros do not state what such a read returns. The wrapper has no bypass.
    * - Count history flops

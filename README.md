@@ -1,6 +1,6 @@
 # Arua-PTV
 
-Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog, version 1.0. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream, two frames behind the sensor. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset. The ID register reads 0x41505610 (version 1.0). A release also needs the layout of every block to pass `make pnr`, and that is not finished (see `doc/known_issues.rst`).
+Arua-PTV is an in-camera particle tracking velocimetry engine in SystemVerilog, version 1.0. It takes a 10-bit sensor stream at four pixels a clock, detects particles with a censored CFAR, fits them to 1/32 pixel and links up to 8,192 of them per 1280x1024 frame into four-frame minimum-acceleration tracks. Track records leave on a 64-bit AXI4-Stream, two frames behind the sensor. The block is programmed over AXI4-Lite and runs on one clock with one synchronous active-low reset. The ID register reads 0x41505610 (version 1.0). A release also needs the layout of every block to pass `make pnr`, and that is not finished (see `doc/known_issues.rst`). Every block is sized for a layout at full size, none at a reduced size, and the blocks are laid out one by one, with `apv_search` split into its two lanes.
 
 ```
 sensor AXIS --> apv_ingest --> apv_detect --> apv_fit --> apv_pstore (ring of 4 frames)
@@ -67,7 +67,7 @@ make lint test elab mutants coverage formal
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
 | Timing at 480 MHz, slow corner | no negative slack | +151.6 ps worst slack with the PDK's macro libraries, before placement | `synth` |
-| Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed with 0 DRC and no negative slack at either corner (worst setup +129.3 ps, worst hold +0.8 ps); `apv_pstore`, `apv_tracks`, `apv_detect`, `apv_search` and the top not laid out to the end | `pnr BLOCK=<unit>`, `pnr-report` |
+| Layout | routed, no DRC, no negative slack | missed: `apv_assign` routed on this release's RTL with 0 DRC and no negative slack at either corner (worst setup +177.5 ps, worst hold +11.1 ps); `apv_regs`, `apv_ingest` and `apv_fit` passed on earlier RTL; `apv_pstore` passed global route (+1.9 ps setup, +10.2 ps hold) and was not routed to the end; the search lane (-140.4 ps on `o_idle`) and `apv_tracks` (-216.4 ps on `o_link_perf_valid`) stopped after clock tree synthesis; `apv_detect` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
 The block synthesizes to 208,071 standard cells and 36,900 flops (`make synth` on 8e0b72f, whose RTL is this release's). Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. This release's synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlist of `apv_assign` passes its unit testbench (`make gls-routed`), and no other routed block of this release has been simulated. See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
