@@ -51,7 +51,7 @@ def parameter(cell, name):
     return int(cell["parameters"][name], 2)
 
 
-def read_arrays(path):
+def read_arrays(path, required):
     """Every memory of the behavioural elaboration, with its instance path and kind."""
     arrays = []
     for name, cell in top_module(path)["cells"].items():
@@ -70,7 +70,8 @@ def read_arrays(path):
             "words": parameter(cell, "SIZE"),
             "width": parameter(cell, "WIDTH"),
         })
-    if not arrays:
+    # A unit such as apv_search holds no array, but the whole design always does
+    if not arrays and required:
         raise ReportError(f"{path} holds no memory")
     return sorted(arrays, key=lambda array: array["instance"])
 
@@ -264,7 +265,7 @@ def main():
         lines.append(text)
 
     try:
-        arrays = read_arrays(out / "arrays.json")
+        arrays = read_arrays(out / "arrays.json", args.top == "apv_top")
         macros, flop_memories, multipliers, divides, dividers = read_word_level(out / "word_level.json")
         cells, flop_names = read_netlist(out / "apv_top.v")
         units = read_units(out / "units.json", args.top)
