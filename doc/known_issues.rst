@@ -19,7 +19,7 @@ Missed targets and checks not run
 
        - ``apv_assign`` (32023d1, the RTL of this release) is routed with no DRC violation and no negative slack at either corner, worst setup +177.5 ps and worst hold +11.1 ps, and its routed netlist passes its unit testbench.
        - ``apv_regs`` (8b436de), ``apv_ingest`` (16effe1) and ``apv_fit`` (ea86b8b) passed on earlier RTL and were not laid out again. The flow synthesizes each well under 50,000 cells.
-       - ``apv_pstore`` (dd32eea, the RTL of this release) passed global route with +1.9 ps of setup and +10.2 ps of hold, after its macros were spaced 12 um apart so that the clock buffers of the macros stay beside them. It was in detailed route, at 17.4 GB, when this release was made. The earlier runs stopped at clock tree synthesis with -181.4 ps of hold at the record RAM pins, the cause being described in ``syn/pnr/README.rst``. The macro clock tree is still not balanced (the record RAM clocks arrive 666 to 971 ps after the edge at the fast corner, against 736 ps at their pin flops), and hold repair closes the gap with 6,631 buffers.
+       - ``apv_pstore`` (dd32eea, the RTL of this release) passed global route with +1.9 ps of setup and +10.2 ps of hold, after its macros were spaced 12 um apart so that the clock buffers of the macros stay beside them. It was stopped by hand in the first iteration of detailed route, 10% through it after 17 minutes at 22 GB of the machine's 24, because it could not finish within the session. A block of 86,949 cells, of which 38,172 are tap and end cap cells that the wider spacing brings, may not route within the machine's memory at all. The earlier runs stopped at clock tree synthesis with -181.4 ps of hold at the record RAM pins, the cause being described in ``syn/pnr/README.rst``. The macro clock tree is still not balanced (the record RAM clocks arrive 666 to 971 ps after the edge at the fast corner, against 736 ps at their pin flops), and hold repair closes the gap with 6,631 buffers.
        - ``apv_tracks`` (2be38eb) had -216.4 ps of setup (-1,245.1 ps over 15 endpoints) after clock tree synthesis, worst on ``o_link_perf_valid``, which leaves the unit through four levels of OR gates from the late-pending register of its batch stage. It was stopped after global route for memory.
        - The search lane (ebe7007) had -140.4 ps of setup after clock tree synthesis on one endpoint, ``o_idle``, which leaves the lane through five levels of OR gates. It was stopped in global route for memory, and ``apv_search`` itself, which places the lane twice, was not run.
        - ``apv_detect`` (bcf2f05, 43,870 cells in the flow, laid out whole) was not run for want of a free slot.
