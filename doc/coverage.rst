@@ -80,7 +80,7 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of fe04f1d, whose RTL is this release's, with 69 cases. The case ``lattice_two_maxima_per_beat`` was added after that run and is not counted. The cases and the report took 1,213 s, side by side with the other CI targets and two layouts.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of e2f4a63, with the RTL of this release and 70 cases. The cases and the report took 772 s, side by side with the other CI targets.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
