@@ -99,7 +99,6 @@ module apv_pstore
   logic       [HEAD_WORD_W-1:0]                             fill_head_wdata;
 
   // Offered requests
-  logic                                                     open_r;
   logic       [      PORTS-1:0][     SLOT_W-1:0]            port_slot;
   logic       [      PORTS-1:0]                             port_outside;
   entry_t     [      PORTS-1:0]                             port_entry;
@@ -220,20 +219,11 @@ module apv_pstore
     end
   end
 
-  // Open the ports one cycle after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= 1'b0;
-    end else begin
-      open_r <= 1'b1;
-    end
-  end
-
-  // Take each request into a register with a skid entry behind it. The ready comes from the skid
-  // flag alone, so no arbitration reaches it, and a request that keeps its grant every cycle
-  // still leaves room for the next one.
+  // Take each request into a register with a skid entry behind it. The ready is the skid's room
+  // flop, closed in reset, so no arbitration reaches it, and a request that keeps its grant every
+  // cycle still leaves room for the next one.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
-    assign o_req_ready[port] = open_r && port_room[port];
+    assign o_req_ready[port] = port_room[port];
     assign port_accept[port] = i_req_valid[port] && o_req_ready[port];
 
     apv_skid #(

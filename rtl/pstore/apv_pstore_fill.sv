@@ -67,7 +67,6 @@ module apv_pstore_fill
   localparam int unsigned BIN_POS_LSB = OFF_W;
 
   // Held entry, with a skid entry behind it
-  logic                                           open_r;
   logic                                           in_room;
   logic                                           held_valid_r;
   entry_kind_e                                    held_kind_r;
@@ -187,18 +186,9 @@ module apv_pstore_fill
   assign side_lane = count_r[SIDE_LANE_W-1:0];
   assign side_word_full = (32'(side_lane) == SIDE_PER_WORD - 1);
 
-  // Open the input one cycle after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= 1'b0;
-    end else begin
-      open_r <= 1'b1;
-    end
-  end
-
-  // Take a new entry. The ready comes from the skid flag, so the decisions on the held entry do
-  // not reach it.
-  assign o_in_ready = open_r && in_room;
+  // Take a new entry. The ready is the skid's room flop, closed in reset, so the decisions on the
+  // held entry do not reach it.
+  assign o_in_ready = in_room;
 
   apv_skid #(
       .WIDTH($bits(fit_out_t))

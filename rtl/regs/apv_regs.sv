@@ -120,6 +120,7 @@ module apv_regs
   logic       [      IRQ_W-1:0]             irq_status_nxt;
   logic       [      IRQ_W-1:0]             irq_enable_r;
   logic       [      IRQ_W-1:0]             irq_enable_nxt;
+  logic                                     irq_r;
   logic       [      IRQ_W-1:0]             irq_clear;
   logic       [      IRQ_W-1:0]             irq_event;
   logic       [   COUNTERS-1:0][DATA_W-1:0] count_r;
@@ -447,13 +448,16 @@ module apv_regs
     if (!i_rst_n) begin
       irq_status_r <= '0;
       irq_enable_r <= '0;
+      irq_r        <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
+      irq_r        <= |(irq_status_nxt & irq_enable_nxt);
     end
   end
 
-  assign o_irq = |(irq_status_r & irq_enable_r);
+  // Send the interrupt from a flop of its own, in step with the status and enable registers
+  assign o_irq = irq_r;
 
   // Gather counter increments
   always_comb begin
@@ -546,6 +550,10 @@ module apv_regs
   assign o_axil_rresp  = r_resp_r;
 
 `ifndef SYNTHESIS
+  a_irq_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r))
+  else $error("apv_regs interrupt flop out of step with status and enable");
+
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
