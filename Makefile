@@ -56,7 +56,7 @@ all: lint sim
 help:
 	@echo "Targets:"
 	@echo "  lint        check, then Verilator -Wall and slang on $(FILELIST)"
-	@echo "  elab        Yosys read_slang of the full-size design, latch, loop, driver and unit port path checks"
+	@echo "  elab        Yosys read_slang of the full-size design, latch, loop, driver, unit port path and block output checks"
 	@echo "  sim         build the Verilator testbench into $(SIM_DIR)"
 	@echo "  sim-macros  build it with APV_SRAM_MACROS and the macro models into $(MACRO_SIM_DIR)"
 	@echo "  test        model unit tests, unit testbenches and every case through both builds"
@@ -119,7 +119,7 @@ elab:
 	  proc; \
 	  tee -o $(ELAB_DIR)/latches.txt select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  tcl dv/lint/apv_unit_paths.tcl $(ELAB_DIR); \
+	  tcl dv/lint/apv_unit_paths.tcl $(ELAB_DIR) dv/lint/unit_output_exceptions.txt; \
 	  flatten; \
 	  check -assert; \
 	  write_rtlil $(ELAB_DIR)/$(TOP).il; \
@@ -139,6 +139,7 @@ elab:
 	fi
 	@echo "elab: no latch, no combinational loop, no undriven or multiply driven net"
 	@echo "elab: no unit output depends on a unit input in the same cycle ($(ELAB_DIR)/unit_paths.txt)"
+	@echo "elab: every hardened block output leaves from a flop or a listed exception ($(ELAB_DIR)/unit_outputs.txt)"
 
 # Testbench binary
 sim: $(SIM_BIN)
