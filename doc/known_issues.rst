@@ -30,6 +30,8 @@ Missed targets and checks not run
      - ``.ci/run`` took 21.3 minutes (1,275 s) on a clean clone of e2f4a63 with an empty environment, on an otherwise idle 8-core machine, against a budget of 40 minutes, and left 386 MB in its build folder. ``make mutants`` set that time, with 1,269 s of wall clock for its 35 rows. An earlier run on fe04f1d, beside two layouts, a gate-level run and the target measurements at a load of 13 to 17, took 37.1 minutes (2,228 s). CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
+   * - Linking time margin
+     - The first linking of a run, with about 8,159 one-point tracks, is the longest. In ``make measure-linktime`` it takes 361,677 cycles at the reset radii (r1 6 pixels, rb 20 pixels) and 407,391 cycles at the largest legal radii (r1 7.5 pixels, rb 24 pixels), which misses the specification's limit of 400,000 by 7,391 cycles. The difference is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late, every record matches the model and the next linking takes 183,124 cycles. Linkings with 8,172 to 8,192 live tracks take 180,696 to 183,124 cycles at these radii. Each search lane keeps seven jobs in flight, which brings the lane to 44,287 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells. r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured.
 
 Behaviour to be aware of
 ------------------------
@@ -82,8 +84,6 @@ Weaknesses found
      - Verilator 5.052 does not count lines that end in ``return`` inside a function, so some correction functions of ``apv_regs`` and the position clamp of ``apv_fit`` show as missed lines (84.1% of the lines of ``apv_regs``).
    * - Mutant table order
      - The first mutant table was drawn and frozen before any run but committed after the first runs. It was committed unchanged.
-   * - Linking time margin
-     - Each search lane keeps seven jobs in flight, which brings the lane to 44,287 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. The first linking of a run, with about 8,159 one-point tracks, then takes 361,678 cycles in ``make measure-linktime`` against the specification's limit of 400,000, a margin of about 10%. Eight jobs per lane gave 329,948 cycles but 52,350 cells. The figure is measured at the birth radius of the measurement (20 pixels). At the legal maximum of 24 pixels a one-point search reads more records, and that linking time was not measured. A linking that runs over ends its unsearched one-point tracks late and still reports every particle.
    * - Gate-level simulation
      - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on this release's netlist (8e0b72f, 208,071 cells), which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1, whose RTL and testbench are this release's, passes three runs. The routed ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) passed three runs each on RTL that has changed since. No routed netlist of ``apv_pstore``, ``apv_tracks``, ``apv_fit`` or ``apv_regs`` of this release's RTL has been simulated, because their layouts have not finished. No netlist of ``apv_ingest`` (no unit testbench), ``apv_detect`` or ``apv_search`` has been simulated either, and ``gls-routed`` does not link the lane macro of ``apv_search``. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Unit outputs through logic

@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. Every figure but the linking time is the same as in the release before, because the cell count reductions of this release change no record.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. The linking time at the largest legal radii was measured later, on commit e8b53e1, whose RTL and testbench are the same, and the same run gave every figure of the first linking time case again. Every figure but the linking time is the same as in the release before, because the cell count reductions of this release change no record.
 
 Results
 -------
@@ -40,11 +40,16 @@ Results
      - 96.684% of 127,501 links
      - ``measure-link-20``
      - measured
-   * - Linking time
+   * - Linking time, r1 6 and rb 20 pixels
      - at most 400,000 cycles a frame
      - 361,677 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 163,172 to 165,276 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - met
+   * - Linking time, r1 7.5 and rb 24 pixels
+     - at most 400,000 cycles a frame
+     - 407,391 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 180,696 to 183,124 with 8,172 to 8,192 live tracks
+     - ``measure-linktime``
+     - missed
 
 In every run the records of the RTL matched the reference model bit for bit, the STAT counters matched the model's counts, and the exactly-once accounting of the testbench held on every frame that it could close. The model has no late path, so no linking reached its deadline at the sensor timing given below.
 
@@ -59,33 +64,35 @@ The target builds the testbench in ``$(BUILD)/sim`` when it is out of date, writ
 
 Note that the targets share the testbench binary of their build folder. Do not run two of them at once on one folder, because each may rebuild it.
 
-=========================  ============================  =========
-Make target                Case                          Run time
-=========================  ============================  =========
-``measure-fit-precision``  ``fit_precision``             2.5 min
-``measure-fit-accuracy``   ``fit_accuracy``              2.5 min
-``measure-fit-scipy``      ``fit_accuracy``              3.5 min
-``measure-link``           ``link_correct_vortex_10``    6.5 min
-``measure-link-20``        ``link_correct_vortex_20``    7 min
-``measure-linktime``       ``link_time_rotating``        3 min
-=========================  ============================  =========
+=========================  ================================  ========
+Make target                Case                              Run time
+=========================  ================================  ========
+``measure-fit-precision``  ``fit_precision``                 2.5 min
+``measure-fit-accuracy``   ``fit_accuracy``                  2.5 min
+``measure-fit-scipy``      ``fit_accuracy``                  3.5 min
+``measure-link``           ``link_correct_vortex_10``        6.5 min
+``measure-link-20``        ``link_correct_vortex_20``        7 min
+``measure-linktime``       ``link_time_rotating``            8.5 min
+                           ``link_time_rotating_max_radii``
+=========================  ================================  ========
 
-The run times are wall-clock times with the six targets running side by side on a lightly loaded eight-core machine, without the testbench build, which adds one to two minutes. On a busy machine they took up to five times as long.
+The run times are wall-clock times with the six targets running side by side on a lightly loaded eight-core machine, without the testbench build, which adds one to two minutes. On a busy machine they took up to five times as long. ``measure-linktime`` runs its two cases one after another, and its time was taken with the target running alone.
 
 Conditions
 ----------
 
-The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64).
+The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The case ``link_time_rotating_max_radii`` also sets r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
 
-============================  ======  ===========================  =======  ============  ==========  =========
-Case                          Frames  Flow (pixels a frame)        Density  Diameter      Amplitude   Noise
-============================  ======  ===========================  =======  ============  ==========  =========
-``fit_precision``             6       uniform, (0.61, 0.37)        0.006    2 to 5        40 to 950   yes
-``fit_accuracy``              6       uniform, (0.43, 0.29)        0.004    2.5 to 4      50 to 900   none
-``link_correct_vortex_10``    22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4      150 to 800  yes
-``link_correct_vortex_20``    22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4      150 to 800  yes
-``link_time_rotating``        8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
-============================  ======  ===========================  =======  ============  ==========  =========
+================================  ======  ===========================  =======  ============  ==========  =========
+Case                              Frames  Flow (pixels a frame)        Density  Diameter      Amplitude   Noise
+================================  ======  ===========================  =======  ============  ==========  =========
+``fit_precision``                 6       uniform, (0.61, 0.37)        0.006    2 to 5        40 to 950   yes
+``fit_accuracy``                  6       uniform, (0.43, 0.29)        0.004    2.5 to 4      50 to 900   none
+``link_correct_vortex_10``        22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4      150 to 800  yes
+``link_correct_vortex_20``        22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4      150 to 800  yes
+``link_time_rotating``            8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
+``link_time_rotating_max_radii``  8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
+================================  ======  ===========================  =======  ============  ==========  =========
 
 Density is in particles per pixel and diameter in pixels. Noise means shot and read noise.
 
@@ -164,6 +171,10 @@ Linking time
 
 With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking is judged, the update pass of the run's first frame and linking 0 included. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the model's live tracks at the start of the linking, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
 
+``make measure-linktime`` runs two cases on the same scene, ``link_time_rotating`` with r1 and rb at their reset values (6 and 20 pixels) and ``link_time_rotating_max_radii`` with both at their largest legal values (7.5 and 24 pixels). r2 stays at 2.5 pixels in both. The script prints one line per linking and a verdict for each case, and it fails when a linking of either case is over the limit. For each linking over the limit it also prints whether the batch was late, its late END records and link drops, and the cycles of the next linking.
+
+At r1 6 and rb 20 pixels the case meets the limit.
+
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
@@ -178,6 +189,23 @@ first pass  21,522   0        0          21,520   0            21,918       8,15
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
 The longest linking is linking 0, the first of the run, with 361,677 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than in the release before, because each search lane now holds seven jobs in flight instead of twelve, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+
+At r1 7.5 and rb 24 pixels linking 0 misses the limit.
+
+==========  =======  =======  =========  =======  ===========  ===========  ===========
+Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
+                     rounds   end                 at start
+==========  =======  =======  =========  =======  ===========  ===========  ===========
+first pass  21,522   0        0          21,520   0            21,918       8,159
+0           407,391  369,085  16,660     21,643   8,159        407,787      337
+1           183,124  144,959  16,622     21,540   8,172        183,520      233
+2           182,211  143,715  16,670     21,823   8,192        182,593      247
+3           181,384  143,105  16,637     21,639   8,192        181,796      215
+4           180,696  142,485  16,616     21,592   8,192        181,078      205
+5           180,985  142,645  16,610     21,727   8,192        181,379      208
+==========  =======  =======  =========  =======  ===========  ===========  ===========
+
+Linking 0 takes 407,391 cycles, 7,391 over the specification's limit of 400,000, so ``make measure-linktime`` fails. The whole increase over the reset radii is in the claim rounds (369,085 cycles against 323,367), because every one of its tracks is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. Its batch has no late bit, no late END record and no link drop, and every record matches the model. Linking 1 takes 183,124 cycles. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 180,696 to 183,124 cycles.
 
 False peaks at a wall and a glare band
 --------------------------------------

@@ -9,9 +9,13 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import measure_case as mc  # noqa: E402
+import apv_records as rec  # noqa: E402
 
 TARGET_CYCLES = 400_000
-CASE = "link_time_rotating"
+CASES = (
+    ("link_time_rotating", "r1 6 pixels and rb 20 pixels"),
+    ("link_time_rotating_max_radii", "r1 7.5 pixels and rb 24 pixels, their largest legal values"),
+)
 TAG = "measure-linktime"
 FRAME_WIDTH = 1280
 FRAME_HEIGHT = 1024
@@ -47,8 +51,26 @@ def port_windows(lines, knobs, width, height, batches):
     return windows
 
 
-def linking_time(build):
-    case_dir, ran, reason = mc.run(TAG, CASE, build, extra=["+read_link_stats"])
+def late_path(case_dir):
+    """Late bit, late END records and link drops of every batch the RTL sent, in stream order."""
+    path = case_dir / "actual.txt"
+    if not path.exists():
+        return []
+    batches = []
+    late_ends = 0
+    for beat0, beat1 in rec.read_records(path):
+        record = rec.decode(beat0, beat1)
+        if record.rtype == rec.REC_END and record.flags == rec.END_LATE:
+            late_ends += 1
+        elif record.rtype == rec.REC_EOB:
+            batches.append({"frame": record.frame, "late": bool(record.flags & rec.EOB_LATE),
+                            "late_ends": late_ends, "link_drops": record.link_drops})
+            late_ends = 0
+    return batches
+
+
+def linking_time(build, name):
+    case_dir, ran, reason = mc.run(TAG, name, build, extra=["+read_link_stats"])
 
     # Collect the figures read after every EOB record, the first frame's update pass included
     stats = []
@@ -106,6 +128,31 @@ def linking_time(build):
 
     # Judge every linking, the first frame's update pass and the first linking of the run included
     missed = [item for item in stats if item["cycles"] > TARGET_CYCLES]
+
+    # Show what the late path did after each linking over the limit, from the records sent
+    sent = late_path(case_dir)
+    for item in missed:
+        index = stats.index(item)
+        if index >= len(sent):
+            mc.say(TAG, f"  linking {item['name']}: over the limit, and its batch was not received")
+            continue
+        batch = sent[index]
+        mc.say(TAG, f"  linking {item['name']}: over the limit by {item['cycles'] - TARGET_CYCLES} cycles, "
+               f"batch {'late' if batch['late'] else 'not late'}, {batch['late_ends']} late END records, "
+               f"{batch['link_drops']} link drops")
+        if index + 1 < len(stats) and index + 1 < len(sent):
+            following = stats[index + 1]
+            within = following["cycles"] <= TARGET_CYCLES
+            mc.say(TAG, f"  linking {following['name']}: {following['cycles']} cycles, "
+                   f"{'late' if sent[index + 1]['late'] else 'not late'}, "
+                   f"{'within' if within else 'over'} the limit")
+        else:
+            mc.say(TAG, f"  linking {item['name']}: no later linking was read, so recovery is not shown")
+    late = [f"frame {batch['frame']} ({batch['late_ends']} late END records)" for batch in sent
+            if batch["late"] or batch["late_ends"]]
+    if late:
+        mc.say(TAG, f"  late batches in the records sent, which the model does not predict: {', '.join(late)}")
+
     worst = max(stats, key=lambda item: item["cycles"])
     figure = (f"worst {worst['cycles']} cycles (linking {worst['name']}: search {worst['search']}, "
               f"coast {worst['coast']}, update {worst['update']}, {worst['tracks']} live tracks) over "
@@ -118,11 +165,28 @@ def linking_time(build):
     return mc.verdict(TAG, figure, not missed and not (beyond or phases or miscounted), True)
 
 
+def all_cases(build):
+    outcomes = []
+    for name, radii in CASES:
+        mc.say(TAG, f"case {name}, {radii}")
+        try:
+            status = linking_time(build, name)
+        except mc.CannotRun as error:
+            mc.say(TAG, f"FAIL, cannot measure: {error}")
+            status = 1
+        outcomes.append((name, status))
+
+    # Close with one verdict per case
+    for name, status in outcomes:
+        mc.say(TAG, f"{name}: {'PASS' if status == 0 else 'FAIL'}")
+    return 1 if any(status for _, status in outcomes) else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Measure the linking time with the LINK registers.")
     parser.add_argument("--build", default=mc.environment_build())
     args = parser.parse_args()
-    mc.main_wrapper(TAG, lambda: linking_time(args.build))
+    mc.main_wrapper(TAG, lambda: all_cases(args.build))
 
 
 if __name__ == "__main__":
