@@ -103,6 +103,9 @@ def read_knobs(case_dir):
         if name == "compare" and value in COMPARE_MODES:
             knobs[name] = value
             continue
+        if name == "pauses" and re.fullmatch(r"\d+:\d+(,\d+:\d+)*", value):
+            knobs[name] = value
+            continue
         if not line.startswith("+") or not equals or name not in KNOBS or not value.isdigit():
             raise ValueError(f"tb.txt line {number} unparsed: {line}")
         knobs[name] = int(value)

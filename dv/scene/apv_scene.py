@@ -267,6 +267,13 @@ class Scene:
             for row in np.atleast_1d(feature["row"]):
                 for px in np.arange(feature.get("start", 1), width - 1, spacing):
                     points.append((float(px) + feature.get("shift", 0.0), float(row)))
+        elif kind == "row_ends":
+            insets = np.atleast_1d(feature.get("inset", 2.0))
+            jitter = feature.get("jitter", 0.0)
+            rows = np.arange(feature.get("start", 1), height - 1, feature.get("spacing", 2))
+            for index, py in enumerate(rows):
+                inset = float(insets[index % len(insets)]) + self.rng.uniform(-jitter, jitter)
+                points.append((width - 1 - inset, float(py)))
         elif kind == "lattice":
             spacing = feature.get("spacing", 4)
             jitter = feature.get("jitter", 0.0)
@@ -505,6 +512,30 @@ def beat_index(at, frame_start, line_length):
     return frame_start[frame] + at.get("line", 0) * line_length[frame] + at.get("beat", 0)
 
 
+def pause_list(entries, frame_start, line_length, beat_count):
+    """Pauses as beat:cycles pairs in stream order, each placed before its beat."""
+    pauses = {}
+    for entry in entries:
+        cycles = int(entry["cycles"])
+        if cycles < 1:
+            raise ValueError(f"a pause needs at least one cycle: {entry}")
+        for frame in np.atleast_1d(entry["frame"]).tolist():
+            if not 0 <= frame < len(frame_start):
+                raise ValueError(f"pause frame {frame} is not in the scene")
+            end = frame_start[frame + 1] if frame + 1 < len(frame_start) else beat_count
+            for line in np.atleast_1d(entry.get("line", 0)).tolist():
+                beat = int(entry.get("beat", 0))
+                if not 0 <= beat < line_length[frame]:
+                    raise ValueError(f"pause beat {beat} is outside the line: {entry}")
+                index = beat_index({"frame": frame, "line": line, "beat": beat}, frame_start, line_length)
+                if not frame_start[frame] <= index < end:
+                    raise ValueError(f"pause line {line} is not in frame {frame}")
+                if index in pauses:
+                    raise ValueError(f"two pauses before beat {index} of the stream")
+                pauses[index] = cycles
+    return ",".join(f"{index}:{cycles}" for index, cycles in sorted(pauses.items()))
+
+
 def register_address(name_or_address):
     if isinstance(name_or_address, str):
         return regs.ADDRESS[name_or_address]
@@ -655,10 +686,14 @@ def build(case, out_dir):
     knobs["vblank"] = LINK_CYCLES_PER_PARTICLE * busiest + 1000
     knobs.update(case.get("tb", {}))
     knobs.pop("compare_reason", None)
+    pauses = knobs.pop("pauses", None)
+    if pauses:
+        knobs["pauses"] = pause_list(pauses, frame_start, line_length, len(beats))
     knobs["seed"] = named_seed(knobs.get("seed", name)) if isinstance(knobs.get("seed", name), str) else knobs["seed"]
     if "max_cycles" not in knobs:
         stretch = 100 / max(100 - float(knobs["stall_pct"]), 1)
         sensor_cycles = len(beats) * stretch + scene.frames * (height * knobs["hblank"] + knobs["vblank"])
+        sensor_cycles += sum(int(pause.split(":")[1]) for pause in knobs.get("pauses", "").split(",") if pause)
         knobs["max_cycles"] = int(4 * sensor_cycles + 20000 * scene.frames + 200000)
     with open(os.path.join(out_dir, "tb.txt"), "w") as handle:
         handle.write("".join(f"+{knob}={value}\n" for knob, value in knobs.items()))

@@ -22,6 +22,15 @@ class apv_tb_sensor;
   bit [31:0] reg_data[$];
   bit [31:0] reg_extra[$];
 
+  longint pause_beat[$];
+  int pause_cycles[$];
+  int pause_index;
+  longint pause_idle;
+  int pauses_behind_tail;
+  int row_beats;
+  bit row_joined;
+  bit waited;
+
   longint beats_sent;
   int frames_started;
   longint frame_start;
@@ -80,6 +89,45 @@ class apv_tb_sensor;
     end
     $fclose(fd);
   endfunction
+
+  // Pauses, given as beat:cycles pairs in stream order
+  function void load_pauses(string text);
+    longint value;
+    longint beat;
+    bit have_digit;
+    bit have_beat;
+    byte character;
+
+    for (int i = 0; i <= text.len(); i++) begin
+      character = (i < text.len()) ? text[i] : ",";
+      if (character >= "0" && character <= "9") begin
+        value = value * 10 + longint'(character - "0");
+        have_digit = 1'b1;
+      end else if (character == ":" && have_digit && !have_beat) begin
+        beat = value;
+        have_beat = 1'b1;
+        value = 0;
+        have_digit = 1'b0;
+      end else if (character == "," && have_digit && have_beat && value > 0) begin
+        if (pause_beat.size() > 0 && beat <= pause_beat[$]) begin
+          fail($sformatf("+pauses: beat %0d does not follow beat %0d", beat, pause_beat[$]));
+        end
+        pause_beat.push_back(beat);
+        pause_cycles.push_back(int'(value));
+        value = 0;
+        have_digit = 1'b0;
+        have_beat = 1'b0;
+      end else begin
+        fail($sformatf("+pauses unparsed at character %0d: %s", i, text));
+      end
+    end
+  endfunction
+
+  // Wait one cycle without a beat
+  task idle_cycle();
+    @(posedge vif.clk);
+    waited = 1'b1;
+  endtask
 
   // Make one register access due before a beat
   task access (int index);
@@ -232,6 +280,7 @@ class apv_tb_sensor;
     bit [39:0] next_tdata;
     bit next_tuser;
     bit next_tlast;
+    int blank;
 
     fd = $fopen(beats_path, "r");
     if (fd == 0) fail($sformatf("cannot open %s", beats_path));
@@ -248,6 +297,7 @@ class apv_tb_sensor;
         note($sformatf(
              "sensor: reset before beat %0d, after %0d records", beats_sent, scoreboard.received));
         reset.apply($urandom_range(4, 40), 1'b0, 1'b1);
+        waited = 1'b1;
         scoreboard.restart({case_dir, "/expected_after_reset.txt"});
         scoreboard.accounting.load_peaks({case_dir, "/peaks_after_reset.txt"});
         for (int i = 0; i < write_index; i++) begin
@@ -260,6 +310,16 @@ class apv_tb_sensor;
              !(reg_kind[write_index] == "S" && longint'(reg_beat[write_index]) == beats_sent)) begin
         access (write_index);
         write_index++;
+        waited = 1'b1;
+      end
+
+      // Hold tvalid low for a pause placed before this beat
+      if (pause_index < pause_beat.size() && pause_beat[pause_index] == beats_sent) begin
+        if (row_joined && row_beats >= 1 && row_beats <= 4) pauses_behind_tail++;
+        repeat (pause_cycles[pause_index]) @(posedge vif.clk);
+        pause_idle += pause_cycles[pause_index];
+        pause_index++;
+        waited = 1'b1;
       end
 
       // Place a write in the cycle of this beat
@@ -269,8 +329,8 @@ class apv_tb_sensor;
         write_index++;
       end else begin
         // Stall at random
-        while ($urandom_range(99) < stall_pct) @(posedge vif.clk);
-        while (!vif.tready) @(posedge vif.clk);
+        while ($urandom_range(99) < stall_pct) idle_cycle();
+        while (!vif.tready) idle_cycle();
 
         // Offer the beat until it is taken
         vif.tvalid <= 1'b1;
@@ -280,6 +340,12 @@ class apv_tb_sensor;
         do @(posedge vif.clk); while (!vif.tready);
       end
       beats_sent++;
+
+      // Note whether a row starts in the cycle after the row before it ends
+      if (row_beats == 0) row_joined = !waited && !tuser && beats_sent > 1;
+      row_beats = tlast ? 0 : row_beats + 1;
+      waited = 1'b0;
+
       if (tuser) begin
         note($sformatf(
              "sensor: frame %0d of the stream starts at beat %0d", frames_started, beats_sent - 1));
@@ -298,7 +364,9 @@ class apv_tb_sensor;
 
       // Insert line or frame blanking
       if (tlast) begin
-        repeat ((!have_next || next_tuser) ? vblank : hblank) @(posedge vif.clk);
+        blank = (!have_next || next_tuser) ? vblank : hblank;
+        repeat (blank) @(posedge vif.clk);
+        if (blank > 0) waited = 1'b1;
       end
 
       have_beat = have_next;
@@ -307,6 +375,21 @@ class apv_tb_sensor;
       tlast = next_tlast;
     end
     $fclose(fd);
+    if (pause_index < pause_beat.size()) begin
+      fail($sformatf(
+           "pause before beat %0d lies beyond the %0d beats of the stream",
+           pause_beat[pause_index],
+           beats_sent
+           ));
+    end
+    if (pause_beat.size() > 0) begin
+      note($sformatf(
+           "sensor: %0d pauses of %0d idle cycles in all, %0d of them after the first 1 to 4 beats of a row that started in the cycle after the row before ended",
+           pause_index,
+           pause_idle,
+           pauses_behind_tail
+           ));
+    end
     if (reset_beat >= beats_sent) begin
       fail($sformatf(
            "reset_beat %0d lies beyond the %0d beats of the stream", reset_beat, beats_sent));
