@@ -69,7 +69,7 @@ Findings
      - Detection state advanced per cycle, so a one-cycle stall changed which lagged mean censored a cell.
      - medium
      - Detection advances by beats only and every lag is in beats.
-     - ``stalls_a`` and ``stalls_b`` (same expected records)
+     - ``stalls_a`` and ``stalls_b`` (same expected records), ``row_tail_pauses`` (pauses at chosen beats)
    * - 12
      - A 13-bit next field had no null value, and a wrapping 20-bit track ID could repeat among live tracks.
      - low

@@ -95,7 +95,7 @@ Weaknesses found
    * - Record FIFO depth
      - The record FIFO of ``apv_tracks`` holds 32 records but sits in a RAM of 64, two ``fakeregfile_64x64`` macros, because ``apv_ram_1r1w`` keeps an array of 4,096 bits or less in flops even when a macro shape is forced. Half of its 8,192 macro bits are unused. A forced shape that maps small arrays would give three ``fakeregfile_32x46`` macros and 4,416 bits. The top-level case ``single_frame_particle`` found the RAM's read and write of one word during reset, which the tracks unit testbench did not, and the RAM ports are gated by reset since.
    * - Row tail drain in detection
-     - A row's tail drains behind the first beats of the next row when the sensor pauses just after that row begins. Only the detect unit testbench (``make unit-detect``, case ``row_start_gaps``) reaches that path, because the sensor model of the top-level testbench cannot place a pause at a chosen beat. 147 soak scenes at the top level passed on the design before the fix, which shows that the top-level tests do not find a fault there.
+     - A row's tail drains behind the first beats of the next row when the sensor pauses just after that row begins. The top-level case ``row_tail_pauses`` reaches that path, as does ``row_start_gaps`` of ``make unit-detect``. Its sensor pauses for 1, 2, 5 or 40 cycles after the first one to four beats of every row, in rows that end in particles, with 16-cell and 8-cell windows, and its records are compared with the model. Both tests also pass on the detection before the fix (bcf2f05), which gives the same entries and only sends some of them later. Replayed through a copy of the detect unit testbench that logs the cycle of every entry, the pixels and pauses of ``row_tail_pauses`` make 27 of 334 entries leave up to 36 cycles later on that detection, against none for the same pixels sent without pauses or with random stalls, and ``row_start_gaps`` makes 2 of 217 entries leave 2 cycles later. A fault on this path that only delays entries is therefore found by no test.
    * - Soak scenes that go late
      - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests.
    * - Register flow control
