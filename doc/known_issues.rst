@@ -97,6 +97,6 @@ Weaknesses found
    * - Row tail drain in detection
      - A row's tail drains behind the first beats of the next row when the sensor pauses just after that row begins. The top-level case ``row_tail_pauses`` reaches that path, as does ``row_start_gaps`` of ``make unit-detect``. Its sensor pauses for 1, 2, 5 or 40 cycles after the first one to four beats of every row, in rows that end in particles, with 16-cell and 8-cell windows, and its records are compared with the model. Both tests also pass on the detection before the fix (bcf2f05), which gives the same entries and only sends some of them later. Replayed through a copy of the detect unit testbench that logs the cycle of every entry, the pixels and pauses of ``row_tail_pauses`` make 27 of 334 entries leave up to 36 cycles later on that detection, against none for the same pixels sent without pauses or with random stalls, and ``row_start_gaps`` makes 2 of 217 entries leave 2 cycles later. A fault on this path that only delays entries is therefore found by no test.
    * - Soak scenes that go late
-     - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests.
+     - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests. The case ``row_tail_pauses``, with a particle at the end of nearly every row of a 96 x 48 frame, went late in the same way at the default blanking (its first linking took 7,148 cycles for 59 one-point tracks), so it sets a vertical blanking of 16,000 cycles.
    * - Register flow control
      - The AXI4-Lite slave takes one write and one read at a time, and its readies follow the state of each channel (Arua-PTV interface, Ports). The specification did not state this until this release. ``make unit-regs`` checks it at the ports of ``apv_regs`` every cycle, as the earlier testbench of the block's designer did.
