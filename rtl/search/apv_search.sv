@@ -67,6 +67,7 @@ module apv_search
   // Lanes
   logic    [SEARCH_LANES-1:0]                 lane_job_valid;
   logic    [SEARCH_LANES-1:0]                 lane_job_ready;
+  logic    [SEARCH_LANES-1:0]                 lane_job_spare;
   logic    [SEARCH_LANES-1:0]                 lane_idle;
   logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req_valid;
   logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req_ready;
@@ -79,6 +80,8 @@ module apv_search
   logic                                       job_lane_r;
   logic                                       job_lane;
   logic                                       job_take;
+  logic                                       job_ready_nxt;
+  logic                                       job_ready_r;
 
   // Output with a skid entry
   logic                                       claim_valid_r;
@@ -87,6 +90,9 @@ module apv_search
   logic                                       claim_take;
   logic                                       claim_pick_valid;
   logic                                       claim_pick;
+  logic                                       claim_valid_nxt;
+  logic                                       idle_nxt;
+  logic                                       idle_r;
 
   // Recompute the radii, bin limits and candidate cap whenever the context changes
   assign ctx_changed = !primed_r || (i_ctx.r1_sq != r1_sq_r) || (i_ctx.r2_sq != r2_sq_r)
@@ -220,9 +226,22 @@ module apv_search
     end
   end
 
-  // Take jobs whenever a context is free, so that no input reaches the ready. A job taken in an
-  // abort cycle is dropped with the others.
-  assign o_job_ready = primed_r && (|lane_job_ready);
+  // Send the ready from a flop. A lane that takes no job keeps its free context, and one that
+  // takes a job still has one left when it had a spare, so the registered ready never promises
+  // a context that is not there. It can open a cycle later than the lanes free a context.
+  assign job_ready_nxt = |((lane_job_ready & ~lane_job_valid) | lane_job_spare);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ready_r <= 1'b0;
+    end else begin
+      job_ready_r <= job_ready_nxt;
+    end
+  end
+
+  // Take jobs whenever the ready is up, so that no input reaches it. A job taken in an abort
+  // cycle is dropped with the others.
+  assign o_job_ready = job_ready_r;
   assign job_take    = i_job_valid && o_job_ready;
 
   always_comb begin
@@ -269,6 +288,7 @@ module apv_search
         .o_idle         (lane_idle[lane]),
         .i_job_valid    (lane_job_valid[lane]),
         .o_job_ready    (lane_job_ready[lane]),
+        .o_job_spare    (lane_job_spare[lane]),
         .i_job          (i_job),
         .o_claim_valid  (lane_claim_valid[lane]),
         .i_claim_ready  (lane_claim_ready[lane]),
@@ -318,8 +338,25 @@ module apv_search
   // Send the claim straight from its flop. A claim still on the port in the first abort cycle
   // is dropped by the claim table, which sees the same abort.
   assign o_claim_valid = claim_valid_r;
-  assign o_claim       = claim_r;
-  assign o_idle        = (&lane_idle) && !claim_valid_r;
+  assign o_claim = claim_r;
+
+  // Follow the claim register into the next cycle, the way the skid entry fills it
+  assign claim_valid_nxt = !i_abort && (claim_take || (claim_valid_r
+      && (!i_claim_ready || !claim_load)));
+
+  // Register the idle one cycle behind the lane idles. Lanes that are idle stay idle until they
+  // take a job, so only a job taken now or a claim still on the port holds it low.
+  assign idle_nxt = (&lane_idle) && !job_take && !claim_valid_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= idle_nxt;
+    end
+  end
+
+  assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
   logic [JOBS_W-1:0] jobs_r;
@@ -363,6 +400,61 @@ module apv_search
   a_not_ready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_job_ready && !o_claim_valid)
   else $error("apv_search port ready in the cycle after a reset edge");
+
+  logic drained;
+  logic drained_r;
+  logic lanes_kept_r;
+  logic ready_due_r;
+
+  assign drained = (&lane_idle) && !claim_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_r    <= 1'b0;
+      lanes_kept_r <= 1'b0;
+      ready_due_r  <= 1'b0;
+    end else begin
+      drained_r    <= drained && !job_take;
+      lanes_kept_r <= (&lane_idle) && !job_take;
+      ready_due_r  <= |(lane_job_ready & ~lane_job_valid);
+    end
+  end
+
+  a_idle_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> drained)
+  else $error("apv_search idle before the lanes and the claim register are drained");
+
+  a_idle_one_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drained_r && drained |-> o_idle)
+  else $error("apv_search idle more than a cycle after the unit drained");
+
+  a_idle_lanes_stay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_kept_r |-> &lane_idle)
+  else $error("apv_search idle lane left idle without a job");
+
+  a_idle_low_after_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |=> !o_idle)
+  else $error("apv_search idle in the cycle after a job was taken");
+
+  a_claim_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> claim_valid_r == $past(
+      claim_valid_nxt
+  ))
+  else $error("apv_search claim register out of step with its next value");
+
+  a_ready_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_ready |-> |lane_job_ready)
+  else $error("apv_search job ready without a free context");
+
+  a_take_lands_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_take |-> lane_job_ready[job_lane])
+  else $error("apv_search job steered to a lane without a free context");
+
+  a_ready_one_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_due_r |-> o_job_ready)
+  else $error("apv_search job ready more than a cycle after a lane had a free context");
 
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)

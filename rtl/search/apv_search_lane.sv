@@ -23,10 +23,10 @@ module apv_search_lane
     input  logic                         i_abort,
     output logic                         o_idle,
 
-
     // Jobs
     input  logic i_job_valid,
     output logic o_job_ready,
+    output logic o_job_spare,
     input  job_t i_job,
 
     // Results
@@ -45,6 +45,7 @@ module apv_search_lane
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
 
   localparam int unsigned RESERVE_W = $clog2(RECORD_QUEUE_DEPTH + 1);
+  localparam int unsigned FREE_W = $clog2(CONTEXTS + 1);
 
   // The store answers each port in order and holds at most this many reads unanswered
   localparam int unsigned PENDING_ENTRIES = PS_READ_LATENCY + 1;
@@ -62,6 +63,8 @@ module apv_search_lane
   logic        [  CONTEXTS-1:0]                      finish_request;
   logic                                              free_valid;
   logic                                              job_ready_r;
+  logic                                              job_spare_r;
+  logic        [    FREE_W-1:0]                      free_count_nxt;
   logic        [   INDEX_W-1:0]                      free_index;
   logic                                              accept;
 
@@ -88,7 +91,11 @@ module apv_search_lane
   logic        [LANE_PORTS-1:0][        INDEX_W-1:0] response_index;
   logic        [LANE_PORTS-1:0]                      response_live;
   ps_op_e      [LANE_PORTS-1:0]                      response_op;
-  logic                                              pending_any;
+  logic        [LANE_PORTS-1:0]                      request_valid_nxt;
+  logic                                              queue_valid_nxt;
+  logic                                              rank_empty_nxt;
+  logic                                              idle_nxt;
+  logic                                              idle_r;
 
   // Arithmetic steps
   logic                                              compute_valid;
@@ -172,21 +179,27 @@ module apv_search_lane
 
   assign accept = i_job_valid && free_valid;
 
-  // Send the ready from a flop, set when some context will be free
+  // Send the ready from a flop, set when some context will be free. The spare flag says that a
+  // second one will be free too, so that the unit above can register its own ready.
+  always_comb begin
+    free_count_nxt = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      free_count_nxt = free_count_nxt + FREE_W'(walk_nxt[c].state == CTX_FREE);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_ready_r <= 1'b1;
+      job_spare_r <= (CONTEXTS > 1);
     end else begin
-      job_ready_r <= 1'b0;
-      for (int c = 0; c < CONTEXTS; c++) begin
-        if (walk_nxt[c].state == CTX_FREE) begin
-          job_ready_r <= 1'b1;
-        end
-      end
+      job_ready_r <= (free_count_nxt != '0);
+      job_spare_r <= (free_count_nxt > FREE_W'(1));
     end
   end
 
   assign o_job_ready = job_ready_r;
+  assign o_job_spare = job_spare_r;
 
   // Reserve a queue place for every record read, so that two ports can never overfill it
   always_comb begin
@@ -319,15 +332,16 @@ module apv_search_lane
       .CONTEXTS(CONTEXTS),
       .PUSHES  (LANE_PORTS)
   ) u_queue (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flush (i_abort),
-      .i_push  (record_push),
-      .i_record(record),
-      .o_valid (queue_valid),
-      .o_head  (queue_head),
-      .i_pop   (queue_pop),
-      .o_busy  (queue_busy)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_abort),
+      .i_push     (record_push),
+      .i_record   (record),
+      .o_valid    (queue_valid),
+      .o_head     (queue_head),
+      .i_pop      (queue_pop),
+      .o_busy     (queue_busy),
+      .o_valid_nxt(queue_valid_nxt)
   );
 
   // Hold back a record whose context entered the pipeline in either of the last two cycles,
@@ -553,7 +567,8 @@ module apv_search_lane
       .o_claim_valid(o_claim_valid),
       .i_claim_ready(i_claim_ready),
       .o_claim      (o_claim),
-      .o_empty      (rank_empty)
+      .o_empty      (rank_empty),
+      .o_empty_nxt  (rank_empty_nxt)
   );
 
   apv_search_step #(
@@ -604,23 +619,52 @@ module apv_search_lane
     end
   end
 
-  // Stay busy until stale responses have drained, because a new job must not meet them
+  // Follow the request registers into the next cycle, the way the skid entry fills them
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_request_next
+    assign request_valid_nxt[port] = !i_abort && (issue_take[port] || (request_valid_r[port]
+        && (!i_ps_req_ready[port] || !request_room[port])));
+  end
+
+  // Register the idle from the next state so that it leaves from a flop in the same cycle. It
+  // stays low until stale responses have drained, because a new job must not meet them.
   always_comb begin
-    pending_any = 1'b0;
+    idle_nxt = (request_valid_nxt == '0) && !queue_valid_nxt && rank_empty_nxt;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (walk_nxt[c].state != CTX_FREE) begin
+        idle_nxt = 1'b0;
+      end
+    end
     for (int port = 0; port < LANE_PORTS; port++) begin
-      pending_any = pending_any || pending_r[port][0].valid;
+      if (pending_nxt[port][0].valid) begin
+        idle_nxt = 1'b0;
+      end
     end
   end
 
-  assign o_idle = (&free_mask) && (request_valid_r == '0) && !pending_any && !queue_valid
-               && rank_empty;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= 1'b1;
+    end else begin
+      idle_r <= idle_nxt;
+    end
+  end
+
+  assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
   logic [CONTEXTS-1:0] waiting;
+  logic                pending_any;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       waiting[c] = (walk_r[c].state == CTX_HEAD_WAIT) || (walk_r[c].state == CTX_REC_WAIT);
+    end
+  end
+
+  always_comb begin
+    pending_any = 1'b0;
+    for (int port = 0; port < LANE_PORTS; port++) begin
+      pending_any = pending_any || pending_r[port][0].valid;
     end
   end
 
@@ -680,6 +724,18 @@ module apv_search_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       reserved_r <= RESERVE_W'(RECORD_QUEUE_DEPTH))
   else $error("apv_search_lane more record reads reserved than queue places");
+
+  a_idle_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_idle == ((&free_mask) && (request_valid_r == '0) && !pending_any && !queue_valid
+      && rank_empty))
+  else $error("apv_search_lane idle flop out of step with the lane state");
+
+  a_spare_from_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_spare == ($countones(
+      free_mask
+  ) > 1))
+  else $error("apv_search_lane spare flop disagrees with the free contexts");
 
   a_ready_from_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_ready == free_valid)

@@ -16,7 +16,8 @@ module apv_search_queue
     output logic                   o_valid,
     output record_t                o_head,
     input  logic                   i_pop,
-    output logic    [CONTEXTS-1:0] o_busy
+    output logic    [CONTEXTS-1:0] o_busy,
+    output logic                   o_valid_nxt
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -47,6 +48,9 @@ module apv_search_queue
       end
     end
   end
+
+  // Tell the lane whether a record waits in the next cycle
+  assign o_valid_nxt = !i_flush && (count_nxt != '0);
 
   always_ff @(posedge i_clk) begin
     logic [PTR_W-1:0] slot;
@@ -102,6 +106,14 @@ module apv_search_queue
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) count_nxt <= FILL_W'(DEPTH))
   else $error("apv_search_queue pushed into a full queue");
+
+  a_valid_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid_nxt |=> o_valid)
+  else $error("apv_search_queue next valid promised a record that is not there");
+
+  a_empty_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid_nxt |=> !o_valid)
+  else $error("apv_search_queue next valid missed a record");
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_pop |-> o_valid)

@@ -13,7 +13,8 @@ module apv_search_rank
     output logic    o_claim_valid,
     input  logic    i_claim_ready,
     output claim_t  o_claim,
-    output logic    o_empty
+    output logic    o_empty,
+    output logic    o_empty_nxt
 );
 
   localparam int unsigned POSITION_W = TRACK_SEL_W + 1;
@@ -26,6 +27,9 @@ module apv_search_rank
   logic    [TRACK_CANDS-1:0][TRACK_CANDS-1:0] before_r;
   logic    [TRACK_CANDS-1:0][TRACK_CANDS-1:0] before_nxt;
 
+  logic                                       first_valid_nxt;
+  logic                                       second_valid_nxt;
+  logic                                       claim_valid_nxt;
   logic                                       claim_valid_r;
   claim_t                                     claim_r;
   claim_t                                     claim_nxt;
@@ -82,27 +86,41 @@ module apv_search_rank
   assign first_take  = i_valid && (!first_valid_r || second_take);
   assign o_ready     = !first_valid_r || second_take;
 
+  always_comb begin
+    first_valid_nxt  = first_valid_r;
+    second_valid_nxt = second_valid_r;
+    claim_valid_nxt  = claim_valid_r;
+    if (first_take) begin
+      first_valid_nxt = 1'b1;
+    end else if (second_take) begin
+      first_valid_nxt = 1'b0;
+    end
+    if (second_take) begin
+      second_valid_nxt = 1'b1;
+    end else if (out_load) begin
+      second_valid_nxt = 1'b0;
+    end
+    if (out_load) begin
+      claim_valid_nxt = 1'b1;
+    end else if (i_claim_ready) begin
+      claim_valid_nxt = 1'b0;
+    end
+    if (i_flush) begin
+      first_valid_nxt  = 1'b0;
+      second_valid_nxt = 1'b0;
+      claim_valid_nxt  = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n) begin
       first_valid_r  <= 1'b0;
       second_valid_r <= 1'b0;
       claim_valid_r  <= 1'b0;
     end else begin
-      if (first_take) begin
-        first_valid_r <= 1'b1;
-      end else if (second_take) begin
-        first_valid_r <= 1'b0;
-      end
-      if (second_take) begin
-        second_valid_r <= 1'b1;
-      end else if (out_load) begin
-        second_valid_r <= 1'b0;
-      end
-      if (out_load) begin
-        claim_valid_r <= 1'b1;
-      end else if (i_claim_ready) begin
-        claim_valid_r <= 1'b0;
-      end
+      first_valid_r  <= first_valid_nxt;
+      second_valid_r <= second_valid_nxt;
+      claim_valid_r  <= claim_valid_nxt;
     end
   end
 
@@ -122,6 +140,7 @@ module apv_search_rank
   assign o_claim_valid = claim_valid_r;
   assign o_claim       = claim_r;
   assign o_empty       = !first_valid_r && !second_valid_r && !claim_valid_r;
+  assign o_empty_nxt   = !first_valid_nxt && !second_valid_nxt && !claim_valid_nxt;
 
 `ifndef SYNTHESIS
   a_claim_stable :
@@ -130,6 +149,14 @@ module apv_search_rank
       o_claim
   ))
   else $error("apv_search_rank claim changed under back-pressure");
+
+  a_empty_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_empty == $past(
+      o_empty_nxt
+  ))
+  else $error("apv_search_rank next empty flag out of step with the stages");
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
