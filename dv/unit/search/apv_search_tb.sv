@@ -134,9 +134,11 @@ module apv_search_tb #(
   ps_rsp_t [PS_LANES-1:0] rsp_data_r;
   longint                 late_answers;
 
-  // Cycles with a job on offer and no free context in either lane, and late answers in them
+  // Cycles with a job on offer and no free context in either lane, late answers in them, and
+  // cycles in which the job port is still closed behind a context freed a cycle before
   longint                 full_cycles;
   longint                 full_late_answers;
+  longint                 reopen_cycles;
   bit                     primed;
 
   apv_search #(
@@ -845,7 +847,7 @@ module apv_search_tb #(
         if (pct_hit(scene.store_wait_pct) != 0) begin
           due += $urandom_range(3, 1);
           late_answers++;
-          if (primed && job_valid && !job_ready) full_late_answers++;
+          if (primed && job_valid && u_dut.lane_job_ready == '0) full_late_answers++;
         end
         answer_data[lane].push_back(data);
         answer_due[lane].push_back(due);
@@ -867,7 +869,8 @@ module apv_search_tb #(
     end
     conflict_turn_r <= (conflict_turn_r + 1) % PS_LANES;
     if (rst_n && primed && job_valid && !job_ready) begin
-      full_cycles++;
+      if (u_dut.lane_job_ready == '0) full_cycles++;
+      else reopen_cycles++;
     end
     if (rst_n && (ps_req_valid & offer_ready_r & ~ps_req_ready) != '0) begin
       conflict_cycles++;
@@ -1019,6 +1022,7 @@ module apv_search_tb #(
     late_answers      = 0;
     full_cycles       = 0;
     full_late_answers = 0;
+    reopen_cycles     = 0;
     primed            = 1'b0;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       reads[lane]       = 0;
@@ -1108,10 +1112,12 @@ module apv_search_tb #(
         cycle, scene.name, read_kinds[PS_HEAD], read_kinds[PS_REC], busy_cycles[0], busy_cycles[1],
         busy_cycles[2], busy_cycles[3], conflict_cycles, late_answers);
     if (scene.fill) begin
-      $display("[%0d] scenario %s: every context busy in %0d cycles, %0d late answers among them",
-               cycle, scene.name, full_cycles, full_late_answers);
+      $display(
+          "[%0d] scenario %s: every context busy in %0d cycles, %0d late answers among them, port closed behind a freed context in %0d",
+          cycle, scene.name, full_cycles, full_late_answers, reopen_cycles);
       if (full_cycles == 0) fail("no cycle had every context of both lanes busy");
       if (full_late_answers == 0) fail("no late store answer while every context was busy");
+      if (reopen_cycles == 0) fail("no context freed while the job port was full");
     end
     if (scene.measure && first_job_cycle >= 0) begin
       span = last_result_cycle - first_job_cycle + 1;
