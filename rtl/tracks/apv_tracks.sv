@@ -76,6 +76,7 @@ module apv_tracks
   logic        [ROUND_W-1:0] claim_round;
   logic                      claim_halt;
   logic                      claim_abort;
+  logic                      claim_stopping_nxt;
   logic                      claim_busy;
   logic                      sweep_start;
   sweep_mode_e               sweep_mode;
@@ -170,6 +171,13 @@ module apv_tracks
   rec_t                      out_record;
   logic                      out_room;
 
+  // Look-up output stage
+  logic                      lookup_valid;
+  lookup_req_t               lookup;
+  logic                      lookup_room;
+  logic                      lookup_valid_r;
+  lookup_req_t               lookup_r;
+
   logic                      in_claim;
   logic                      in_sweep;
   logic                      in_walk;
@@ -181,73 +189,74 @@ module apv_tracks
   apv_tracks_seq #(
       .MAX_TRACKS(MAX_TRACKS)
   ) u_seq (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_desc         (i_desc),
-      .i_close_valid  (i_close_valid),
-      .i_close_slot   (i_close_slot),
-      .o_close_seen   (close_seen),
-      .o_close_slot   (close_slot),
-      .o_frame_k      (frame_k),
-      .o_distance     (distance),
-      .i_known_k      (known_k),
-      .i_known_k1     (known_k1),
-      .i_last_k       (last_k),
-      .i_last_k1      (last_k1),
-      .i_count_k      (history_count_k),
-      .i_drops_k      (history_drops_k),
-      .i_count_k1     (history_count_k1),
-      .i_drops_k1     (history_drops_k1),
-      .o_ctx          (o_ctx),
-      .o_search_abort (o_search_abort),
-      .i_search_idle  (i_search_idle),
-      .o_clear_valid  (o_clear_valid),
-      .o_clear_count  (o_clear_count),
-      .i_clear_done   (i_clear_done),
-      .i_held_count   (i_held_count),
-      .o_phase        (phase),
-      .o_frame        (frame),
-      .o_mark         (mark),
-      .o_walk_slot    (walk_slot),
-      .o_width        (width),
-      .o_height       (height),
-      .o_gap_limit    (gap_limit),
-      .o_claim_begin  (claim_begin),
-      .o_claim_start  (claim_start),
-      .o_claim_round  (claim_round),
-      .o_claim_halt   (claim_halt),
-      .o_claim_abort  (claim_abort),
-      .i_claim_busy   (claim_busy),
-      .o_sweep_start  (sweep_start),
-      .o_sweep_mode   (sweep_mode),
-      .o_sweep_claims (sweep_claims),
-      .o_sweep_late   (sweep_late),
-      .o_unheld       (unheld),
-      .o_free         (free),
-      .i_sweep_busy   (sweep_busy),
-      .o_walk_start   (walk_start),
-      .o_walk_stop    (walk_stop),
-      .o_update_claims(update_claims),
-      .i_walk_busy    (walk_busy),
-      .i_update_busy  (update_busy),
-      .o_idle         (link_idle),
-      .o_link_start   (link_start),
-      .o_link_timed   (link_timed),
-      .o_time_search  (time_search),
-      .o_time_coast   (time_coast),
-      .o_time_update  (time_update),
-      .o_account      (account),
-      .o_late         (batch_late),
-      .o_skipped      (batch_skipped),
-      .o_lost         (batch_lost),
-      .o_stop         (batch_stop),
-      .o_count        (batch_count),
-      .o_detect_drops (detect_drops),
-      .i_out_room     (out_room),
-      .i_drops_counted(drops_counted),
-      .o_eob_push     (eob_push),
-      .o_stop_linked  (stop_linked),
-      .i_live_tracks  (live_tracks)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_desc              (i_desc),
+      .i_close_valid       (i_close_valid),
+      .i_close_slot        (i_close_slot),
+      .o_close_seen        (close_seen),
+      .o_close_slot        (close_slot),
+      .o_frame_k           (frame_k),
+      .o_distance          (distance),
+      .i_known_k           (known_k),
+      .i_known_k1          (known_k1),
+      .i_last_k            (last_k),
+      .i_last_k1           (last_k1),
+      .i_count_k           (history_count_k),
+      .i_drops_k           (history_drops_k),
+      .i_count_k1          (history_count_k1),
+      .i_drops_k1          (history_drops_k1),
+      .o_ctx               (o_ctx),
+      .o_search_abort      (o_search_abort),
+      .i_search_idle       (i_search_idle),
+      .o_clear_valid       (o_clear_valid),
+      .o_clear_count       (o_clear_count),
+      .i_clear_done        (i_clear_done),
+      .i_held_count        (i_held_count),
+      .o_phase             (phase),
+      .o_frame             (frame),
+      .o_mark              (mark),
+      .o_walk_slot         (walk_slot),
+      .o_width             (width),
+      .o_height            (height),
+      .o_gap_limit         (gap_limit),
+      .o_claim_begin       (claim_begin),
+      .o_claim_start       (claim_start),
+      .o_claim_round       (claim_round),
+      .o_claim_halt        (claim_halt),
+      .o_claim_abort       (claim_abort),
+      .o_claim_stopping_nxt(claim_stopping_nxt),
+      .i_claim_busy        (claim_busy),
+      .o_sweep_start       (sweep_start),
+      .o_sweep_mode        (sweep_mode),
+      .o_sweep_claims      (sweep_claims),
+      .o_sweep_late        (sweep_late),
+      .o_unheld            (unheld),
+      .o_free              (free),
+      .i_sweep_busy        (sweep_busy),
+      .o_walk_start        (walk_start),
+      .o_walk_stop         (walk_stop),
+      .o_update_claims     (update_claims),
+      .i_walk_busy         (walk_busy),
+      .i_update_busy       (update_busy),
+      .o_idle              (link_idle),
+      .o_link_start        (link_start),
+      .o_link_timed        (link_timed),
+      .o_time_search       (time_search),
+      .o_time_coast        (time_coast),
+      .o_time_update       (time_update),
+      .o_account           (account),
+      .o_late              (batch_late),
+      .o_skipped           (batch_skipped),
+      .o_lost              (batch_lost),
+      .o_stop              (batch_stop),
+      .o_count             (batch_count),
+      .o_detect_drops      (detect_drops),
+      .i_out_room          (out_room),
+      .i_drops_counted     (drops_counted),
+      .o_eob_push          (eob_push),
+      .o_stop_linked       (stop_linked),
+      .i_live_tracks       (live_tracks)
   );
 
   apv_tracks_batch u_batch (
@@ -344,6 +353,7 @@ module apv_tracks
       .i_round            (claim_round),
       .i_halt             (claim_halt),
       .i_abort            (claim_abort),
+      .i_stopping_nxt     (claim_stopping_nxt),
       .o_busy             (claim_busy),
       .i_hwm              (hwm),
       .i_has_established  (live_tracks != one_point_r),
@@ -352,7 +362,7 @@ module apv_tracks
       .o_tab_slot         (claim_tab_slot),
       .i_tab_rdata        (tab_rdata),
       .o_lookup_valid     (claim_lookup_valid),
-      .i_lookup_ready     (i_lookup_ready && in_claim),
+      .i_lookup_ready     (lookup_room && in_claim),
       .o_lookup           (claim_lookup),
       .i_lookup_rsp_valid (i_lookup_rsp_valid && in_claim),
       .i_lookup_rsp       (i_lookup_rsp),
@@ -386,7 +396,7 @@ module apv_tracks
       .o_tab_req          (sweep_tab_req),
       .i_tab_rdata        (tab_rdata),
       .o_lookup_valid     (sweep_lookup_valid),
-      .i_lookup_ready     (i_lookup_ready && in_sweep),
+      .i_lookup_ready     (lookup_room && in_sweep),
       .o_lookup           (sweep_lookup),
       .i_lookup_rsp_valid (i_lookup_rsp_valid && in_sweep),
       .i_lookup_rsp       (i_lookup_rsp),
@@ -430,7 +440,7 @@ module apv_tracks
       .o_part_pop        (part_pop),
       .i_part            (part),
       .o_lookup_valid    (update_lookup_valid),
-      .i_lookup_ready    (i_lookup_ready && in_walk),
+      .i_lookup_ready    (lookup_room && in_walk),
       .o_lookup          (update_lookup),
       .i_lookup_rsp_valid(i_lookup_rsp_valid && in_walk),
       .i_lookup_rsp      (i_lookup_rsp),
@@ -456,29 +466,50 @@ module apv_tracks
     tab_req = '0;
     tab_req.op = TABLE_READ;
     tab_req.slot = claim_tab_slot;
-    o_lookup_valid = 1'b0;
-    o_lookup = claim_lookup;
+    lookup_valid = 1'b0;
+    lookup = claim_lookup;
     case (phase)
       PHASE_CLAIM: begin
         tab_valid = claim_tab_valid;
-        o_lookup_valid = claim_lookup_valid;
+        lookup_valid = claim_lookup_valid;
       end
       PHASE_SWEEP: begin
         tab_valid = sweep_tab_valid;
         tab_req = sweep_tab_req;
-        o_lookup_valid = sweep_lookup_valid;
-        o_lookup = sweep_lookup;
+        lookup_valid = sweep_lookup_valid;
+        lookup = sweep_lookup;
       end
       PHASE_WALK: begin
         tab_valid = update_tab_valid;
         tab_req = update_tab_req;
-        o_lookup_valid = update_lookup_valid;
-        o_lookup = update_lookup;
+        lookup_valid = update_lookup_valid;
+        lookup = update_lookup;
       end
       default: begin
       end
     endcase
   end
+
+  // Register the look-up port. A request waits in the stage until the claim table takes it, and
+  // the engine that made it stays in its phase until the answer returns.
+  assign lookup_room = !lookup_valid_r || i_lookup_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r <= 1'b0;
+    end else if (lookup_room) begin
+      lookup_valid_r <= lookup_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_room) begin
+      lookup_r <= lookup;
+    end
+  end
+
+  assign o_lookup_valid = lookup_valid_r;
+  assign o_lookup = lookup_r;
 
   // Merge the record sources, only one of which is active
   always_comb begin
@@ -547,6 +578,44 @@ module apv_tracks
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ps_req_valid |-> in_walk && (o_ps_req.slot == walk_slot))
   else $error("apv_tracks store read outside the walk");
+
+  // Answers go to the engine of the phase that asked
+  phase_e       lookup_phase_r;
+  logic   [3:0] lookup_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_phase_r <= PHASE_NONE;
+      lookup_owed_r  <= '0;
+    end else begin
+      if (lookup_room && lookup_valid) begin
+        lookup_phase_r <= phase;
+      end
+      lookup_owed_r <= lookup_owed_r + 4'(o_lookup_valid && i_lookup_ready) -
+          4'(i_lookup_rsp_valid);
+    end
+  end
+
+  a_lookup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lookup_valid && !i_lookup_ready |=> o_lookup_valid && $stable(
+      o_lookup
+  ))
+  else $error("apv_tracks look-up dropped or changed under back-pressure");
+
+  a_lookup_own_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_valid |-> lookup_phase_r == phase)
+  else $error("apv_tracks look-up waits in the port after its phase ended");
+
+  a_lookup_answer_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_rsp_valid |-> lookup_owed_r != '0)
+  else $error("apv_tracks look-up answer without a request");
+
+  a_lookup_phase_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase != $past(
+      phase
+  ) |-> lookup_owed_r == '0 && !o_lookup_valid)
+  else $error("apv_tracks phase changed with a look-up outstanding");
 
   a_width_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

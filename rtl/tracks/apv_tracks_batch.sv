@@ -100,6 +100,7 @@ module apv_tracks_batch
   stat_evt_t                           stat_nxt;
   link_perf_t                          perf_r;
   link_perf_t                          perf_nxt;
+  logic                                perf_valid_r;
   logic       [           COUNT_W-1:0] reported;
   logic       [             EVT_W-1:0] detect_field;
   logic       [             EVT_W-1:0] link_field;
@@ -201,7 +202,8 @@ module apv_tracks_batch
     end
   end
 
-  // Time the phases of the running linking
+  // Time the phases of the running linking. The figures hold in the cycle of the EOB push, so
+  // that the flop that sends them a cycle later still carries the time up to that push.
   always_comb begin
     perf_nxt = perf_r;
     if (i_idle) begin
@@ -210,7 +212,7 @@ module apv_tracks_batch
         perf_nxt.cycles = 32'd1;
         perf_nxt.tracks = i_live_tracks;
       end
-    end else if (i_link_timed) begin
+    end else if (i_link_timed && !i_eob_push) begin
       perf_nxt.cycles = saturating_increment(perf_r.cycles);
       if (i_time_search) begin
         perf_nxt.search = saturating_increment(perf_r.search);
@@ -264,12 +266,14 @@ module apv_tracks_batch
       late_pending_r <= '0;
       stat_r <= '0;
       perf_r <= '0;
+      perf_valid_r <= 1'b0;
     end else begin
       link_drops_r <= link_drops_nxt;
       link_pending_r <= link_pending_nxt;
       late_pending_r <= late_pending_nxt;
       stat_r <= stat_nxt;
       perf_r <= perf_nxt;
+      perf_valid_r <= i_eob_push;
 
       // Count the records of the batch
       if (i_idle) begin
@@ -288,7 +292,7 @@ module apv_tracks_batch
 
   // Outputs
   assign o_stat = stat_r;
-  assign o_perf_valid = i_eob_push;
+  assign o_perf_valid = perf_valid_r;
   assign o_perf = perf_r;
   assign o_eob = batch_record(
       {
@@ -330,6 +334,17 @@ module apv_tracks_batch
   a_eob_after_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_eob_push |-> o_drops_counted)
   else $error("apv_tracks_batch end of batch before its drops were counted");
+
+  a_perf_after_eob :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_eob_push |=> o_perf_valid && (o_perf == $past(
+      perf_r
+  )) && stat_r.batch_done)
+  else $error("apv_tracks_batch linking figures not sent in the cycle after the EOB push");
+
+  a_perf_only_after_eob :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_perf_valid |-> $past(i_eob_push))
+  else $error("apv_tracks_batch linking figures sent without an EOB push");
 
   a_one_time_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -13,6 +13,7 @@ module apv_tracks_claim
     input  logic [ROUND_W-1:0] i_round,
     input  logic               i_halt,
     input  logic               i_abort,
+    input  logic               i_stopping_nxt,
     output logic               o_busy,
     input  logic [COUNT_W-1:0] i_hwm,
     input  logic               i_has_established,
@@ -41,7 +42,8 @@ module apv_tracks_claim
     output logic [COUNT_W-1:0] o_limit_one_point
 );
 
-  localparam int unsigned FIFO_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = JOB_DEPTH - 1;
+  localparam int unsigned STORE_COUNT_W = $clog2(JOB_DEPTH);
 
   typedef enum logic [1:0] {
     PASS_IDLE        = 2'd0,
@@ -50,37 +52,50 @@ module apv_tracks_claim
     PASS_WAIT        = 2'd3
   } pass_e;
 
-  pass_e                         pass_r;
-  pass_e                         pass_nxt;
-  logic       [     ROUND_W-1:0] round_r;
-  logic                          stop_r;
-  logic                          stopping;
-  logic       [     COUNT_W-1:0] issued_r;
-  logic       [     COUNT_W-1:0] issued_nxt;
-  logic       [     COUNT_W-1:0] applied_r;
-  logic       [     COUNT_W-1:0] applied_nxt;
-  logic       [     COUNT_W-1:0] limit_est_r;
-  logic       [     COUNT_W-1:0] limit_est_nxt;
-  logic       [     COUNT_W-1:0] limit_op_r;
-  logic       [     COUNT_W-1:0] limit_op_nxt;
+  pass_e                          pass_r;
+  pass_e                          pass_nxt;
+  logic       [      ROUND_W-1:0] round_r;
+  logic                           stop_r;
+  logic                           stop_nxt;
+  logic                           stopping;
+  logic                           stopping_nxt;
+  logic       [      COUNT_W-1:0] issued_r;
+  logic       [      COUNT_W-1:0] issued_nxt;
+  logic       [      COUNT_W-1:0] applied_r;
+  logic       [      COUNT_W-1:0] applied_nxt;
+  logic       [      COUNT_W-1:0] limit_est_r;
+  logic       [      COUNT_W-1:0] limit_est_nxt;
+  logic       [      COUNT_W-1:0] limit_op_r;
+  logic       [      COUNT_W-1:0] limit_op_nxt;
 
-  logic                          scan_start;
-  logic                          scan_busy;
-  logic                          scan_valid;
-  logic                          scan_pop;
-  scan_item_t                    scan_item;
-  logic                          pending;
-  logic                          kind_match;
-  logic                          push;
-  job_t                          push_job;
-  logic                          fifo_full;
-  logic                          fifo_empty;
-  logic                          fifo_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // The full flag bounds the queue
-  logic       [FIFO_COUNT_W-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          job_taken;
-  logic                          sub_done;
+  logic                           scan_start;
+  logic                           scan_busy;
+  logic                           scan_valid;
+  logic                           scan_pop;
+  scan_item_t                     scan_item;
+  logic                           pending;
+  logic                           kind_match;
+  logic                           push;
+  job_t                           push_job;
+  logic                           fifo_full;
+  logic                           fifo_empty;
+  logic                           fifo_pop;
+  logic                           head_valid_r;
+  logic                           head_valid_nxt;
+  job_t                           head_r;
+  job_t                           head_nxt;
+  logic                           job_valid_r;
+  logic                           store_push;
+  logic                           store_pop;
+  logic                           store_full;
+  logic                           store_empty;
+  job_t                           store_job;
+  job_t                           queue_r         [QUEUE_DEPTH];
+  job_t                           queue_nxt       [QUEUE_DEPTH];
+  logic       [STORE_COUNT_W-1:0] store_count_r;
+  logic       [STORE_COUNT_W-1:0] store_count_nxt;
+  logic                           job_taken;
+  logic                           sub_done;
 
   assign stopping = stop_r || i_halt || i_abort;
 
@@ -129,24 +144,77 @@ module apv_tracks_claim
     push_job.vy = scan_item.entry.vy;
   end
 
-  apv_fifo #(
-      .WIDTH($bits(job_t)),
-      .DEPTH(JOB_DEPTH)
-  ) u_jobs (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push),
-      .i_data (push_job),
-      .o_full (fifo_full),
-      .i_pop  (fifo_pop),
-      .o_data (o_job),
-      .o_empty(fifo_empty),
-      .o_count(fifo_count)
-  );
+  // Keep the oldest job in a head register in front of the queue, so that the job port leaves
+  // from flops. Head and queue together hold JOB_DEPTH jobs and show each job in the same cycle
+  // as one FIFO of that depth would.
+  assign fifo_full  = head_valid_r && store_full;
+  assign fifo_empty = !head_valid_r;
+  assign fifo_pop   = head_valid_r && (stopping || i_job_ready);
+  assign store_pop  = !store_empty && (fifo_pop || !head_valid_r);
+  assign store_push = push && !(store_empty && (fifo_pop || !head_valid_r));
 
-  // Drop queued jobs once the deadline stops the rounds
-  assign o_job_valid = !fifo_empty && !stopping;
-  assign fifo_pop = !fifo_empty && (stopping || i_job_ready);
+  // Shift the queue towards its oldest entry
+  always_comb begin
+    queue_nxt = queue_r;
+    store_count_nxt = store_count_r - STORE_COUNT_W'(store_pop);
+    if (store_pop) begin
+      for (int i = 0; i < QUEUE_DEPTH - 1; i++) begin
+        queue_nxt[i] = queue_r[i+1];
+      end
+    end
+    if (store_push) begin
+      queue_nxt[store_count_nxt] = push_job;
+      store_count_nxt = store_count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      store_count_r <= '0;
+    end else begin
+      store_count_r <= store_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
+
+  assign store_job   = queue_r[0];
+  assign store_empty = store_count_r == '0;
+  assign store_full  = store_count_r == STORE_COUNT_W'(QUEUE_DEPTH);
+
+  // Refill the head from the queue, or straight from the scan
+  always_comb begin
+    head_valid_nxt = head_valid_r;
+    head_nxt = head_r;
+    if (fifo_pop || !head_valid_r) begin
+      head_valid_nxt = !store_empty || push;
+      head_nxt = store_empty ? push_job : store_job;
+    end
+  end
+
+  // Drop queued jobs once the deadline stops the rounds. The valid flop takes the stop of the
+  // next cycle, so that a job is never offered in a halt or abort cycle.
+  assign stop_nxt = !(i_start || i_begin) && (stop_r || i_halt || i_abort);
+  assign stopping_nxt = stop_nxt || i_stopping_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+      job_valid_r  <= 1'b0;
+    end else begin
+      head_valid_r <= head_valid_nxt;
+      job_valid_r  <= head_valid_nxt && !stopping_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+  end
+
+  assign o_job_valid = job_valid_r;
+  assign o_job = head_r;
   assign job_taken = o_job_valid && i_job_ready;
 
   // A sub-pass ends when its scan is drained and search has taken every job
@@ -249,11 +317,7 @@ module apv_tracks_claim
       if (i_start) begin
         round_r <= i_round;
       end
-      if (i_start || i_begin) begin
-        stop_r <= 1'b0;
-      end else if (i_halt || i_abort) begin
-        stop_r <= 1'b1;
-      end
+      stop_r <= stop_nxt;
     end
   end
 
@@ -276,11 +340,30 @@ module apv_tracks_claim
       job_taken && (o_job.kind == JOB_ESTABLISHED) |-> pass_r == PASS_ESTABLISHED)
   else $error("apv_tracks_claim established search after a one-point search");
 
-  a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid && !i_job_ready |=> $stable(
+  // Only a halt or an abort withdraws a job that search has not taken
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !i_job_ready |=> (o_job_valid && $stable(
       o_job
-  ) || stopping)
-  else $error("apv_tracks_claim job changed under back-pressure");
+  )) || stopping)
+  else $error("apv_tracks_claim job dropped or changed under back-pressure");
+
+  a_job_valid_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid == (head_valid_r && !stopping))
+  else $error("apv_tracks_claim job valid flop out of step with the queue");
+
+  a_job_not_stopping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> !i_halt && !i_abort)
+  else $error("apv_tracks_claim job offered in a halt or abort cycle");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (store_push -> !store_full || store_pop) && (store_pop -> !store_empty))
+  else $error("apv_tracks_claim job queue overflow or underflow");
+
+  a_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !store_empty |-> head_valid_r)
+  else $error("apv_tracks_claim queued job behind an empty head");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> pass_r == PASS_IDLE)

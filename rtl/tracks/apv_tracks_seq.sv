@@ -51,6 +51,7 @@ module apv_tracks_seq
     output logic        [ROUND_W-1:0] o_claim_round,
     output logic                      o_claim_halt,
     output logic                      o_claim_abort,
+    output logic                      o_claim_stopping_nxt,
     input  logic                      i_claim_busy,
     output logic                      o_sweep_start,
     output sweep_mode_e               o_sweep_mode,
@@ -172,6 +173,8 @@ module apv_tracks_seq
   sweep_mode_e                sweep_mode_nxt;
   logic                       walk_start_r;
   logic                       walk_start_nxt;
+  logic                       halt_r;
+  logic                       abort_r;
 
   logic        [ FRAME_W-1:0] frame_k1;
   logic        [ FRAME_W-1:0] frame_k2;
@@ -568,6 +571,8 @@ module apv_tracks_seq
       sweep_start_r <= 1'b0;
       sweep_mode_r <= SWEEP_COAST;
       walk_start_r <= 1'b0;
+      halt_r <= 1'b0;
+      abort_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       phase_r <= phase_nxt;
@@ -603,12 +608,15 @@ module apv_tracks_seq
       sweep_mode_r <= sweep_mode_nxt;
       walk_start_r <= walk_start_nxt;
 
+      // Decode halt and abort from the next state, so that both leave from flops without delay
+      halt_r <= state_nxt == SEQ_DRAIN;
+      abort_r <= state_nxt == SEQ_ABANDON;
     end
   end
 
   // Outputs
   assign o_ctx = ctx_r;
-  assign o_search_abort = state_r == SEQ_ABANDON;
+  assign o_search_abort = abort_r;
   assign o_clear_valid = clear_r;
   assign o_clear_count = count_r;
   assign o_phase = phase_r;
@@ -621,8 +629,9 @@ module apv_tracks_seq
   assign o_claim_begin = claim_begin_r;
   assign o_claim_start = claim_start_r;
   assign o_claim_round = round_r;
-  assign o_claim_halt = state_r == SEQ_DRAIN;
-  assign o_claim_abort = state_r == SEQ_ABANDON;
+  assign o_claim_halt = halt_r;
+  assign o_claim_abort = abort_r;
+  assign o_claim_stopping_nxt = (state_nxt == SEQ_DRAIN) || (state_nxt == SEQ_ABANDON);
   assign o_sweep_start = sweep_start_r;
   assign o_sweep_mode = sweep_mode_r;
   assign o_sweep_claims = claims_r;
@@ -680,6 +689,14 @@ module apv_tracks_seq
   a_distance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) distance_r == latest_r - next_k_r)
   else $error("apv_tracks_seq frame distance register out of step");
+
+  a_halt_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt_r == (state_r == SEQ_DRAIN))
+  else $error("apv_tracks_seq halt flop out of step with the state");
+
+  a_abort_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r == (state_r == SEQ_ABANDON))
+  else $error("apv_tracks_seq abort flop out of step with the state");
 
   // The count history and the deadline both assume that frames close in number order
   a_close_in_order :

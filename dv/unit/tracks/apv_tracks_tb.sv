@@ -1167,7 +1167,7 @@ module apv_tracks_tb
         wait_state = wait_state ^ (wait_state >> 17);
         wait_state = wait_state ^ (wait_state << 5);
         if (int'(wait_state % 100) < store_wait_pct) r.due += 1 + int'((wait_state >> 8) % 8);
-        r.slot = int'(ps_req.slot);
+        r.slot  = int'(ps_req.slot);
         r.blank = desc[ps_req.slot].state != SLOT_CLOSED;
         reopened_reads += int'(r.blank);
         store_flight.push_back(r);
@@ -1475,6 +1475,8 @@ module apv_tracks_tb
   int stat_born = 0, stat_ended = 0, stat_late = 0, stat_link = 0, stat_drop_late = 0;
   int stat_table = 0, stat_batches = 0, stat_lost = 0;
   int run_cycles = 0, run_search = 0, run_coast = 0, run_update = 0;
+  int eob_cycles = 0, eob_search = 0, eob_coast = 0, eob_update = 0;
+  bit eob_pushed = 0;
 
   // Check the ID bookkeeping of one record
   task automatic check_ids(int kind, int id);
@@ -1605,14 +1607,15 @@ module apv_tracks_tb
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       if (reset_edges > 0 && (rec_tvalid || ps_req_valid)) begin
-        fail($sformatf("port active in reset: rec_tvalid %0d ps_req_valid %0d", rec_tvalid,
-                       ps_req_valid));
+        fail($sformatf(
+             "port active in reset: rec_tvalid %0d ps_req_valid %0d", rec_tvalid, ps_req_valid));
       end
       reset_edges++;
       rec_tready <= 1'b0;
       prev_valid = 0;
       have_first = 0;
       run_cycles = 0;
+      eob_pushed = 0;
     end else begin
       int state;
       reset_edges = 0;
@@ -1664,23 +1667,36 @@ module apv_tracks_tb
 
       // Time each linking by its phases and compare at its EOB
       state = int'(dut.u_seq.state_r);
+      // The figures follow the EOB push by one cycle and cover the linking up to that push
+      if (link_perf_valid != eob_pushed) begin
+        fail(
+            $sformatf(
+            "linking figures valid %0d one cycle after an EOB push %0d", link_perf_valid, eob_pushed
+            ));
+      end
       if (link_perf_valid) begin
         perf_queue.push_back(link_perf);
-        if (int'(link_perf.cycles) != run_cycles) begin
-          fail($sformatf("linking took %0d cycles, reported %0d", run_cycles, link_perf.cycles));
+        if (int'(link_perf.cycles) != eob_cycles) begin
+          fail($sformatf("linking took %0d cycles, reported %0d", eob_cycles, link_perf.cycles));
         end
-        if (int'(link_perf.search) != run_search || int'(link_perf.coast) != run_coast ||
-            int'(link_perf.update) != run_update) begin
+        if (int'(link_perf.search) != eob_search || int'(link_perf.coast) != eob_coast ||
+            int'(link_perf.update) != eob_update) begin
           fail($sformatf(
                "phase cycles %0d %0d %0d, reported %0d %0d %0d",
-               run_search,
-               run_coast,
-               run_update,
+               eob_search,
+               eob_coast,
+               eob_update,
                link_perf.search,
                link_perf.coast,
                link_perf.update
                ));
         end
+      end
+      eob_pushed = dut.u_seq.o_eob_push;
+      if (eob_pushed) begin
+        {eob_cycles, eob_search, eob_coast, eob_update} = {
+          run_cycles, run_search, run_coast, run_update
+        };
       end
       if (state == SEQ_IDLE) begin
         if (dut.u_seq.may_first || dut.u_seq.may_start) begin
