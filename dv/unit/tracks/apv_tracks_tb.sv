@@ -1356,12 +1356,15 @@ module apv_tracks_tb
   pending_t pending[$];
   int jobs_established = 0;
   int jobs_one_point = 0;
+  int idle_lag = 0;
+  int idle_run = 0;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_ready <= 1'b0;
       claim_applied <= 1'b0;
       search_idle <= 1'b1;
+      idle_run = 0;
       pending.delete();
     end else begin
       claim_applied <= 1'b0;
@@ -1421,8 +1424,12 @@ module apv_tracks_tb
           end
         end
       end
-      job_ready   <= chance(85) && pending.size() < 8;
-      search_idle <= pending.size() == 0 && !(job_valid && job_ready);
+      job_ready <= chance(85) && pending.size() < 8;
+
+      // Raise idle only after idle_lag cycles without work, as a search with registered idle might
+      if (pending.size() == 0 && !(job_valid && job_ready)) idle_run++;
+      else idle_run = 0;
+      search_idle <= idle_run > idle_lag;
     end
   end
 
@@ -1750,6 +1757,8 @@ module apv_tracks_tb
     host_ready_pct = deadline_mode ? rand_range(5, 60) : rand_range(30, 100);
     store_ready_pct = rand_range(50, 100);
     if (!$value$plusargs("store_wait=%d", store_wait_pct)) store_wait_pct = 0;
+    if ($value$plusargs("idle_lag=%d", idle_lag))
+      $display("search idle rises %0d cycles late", idle_lag);
     wait_state = 32'h9E37_79B9 ^ 32'(seed);
     if (store_wait_pct > 0) $display("store answers held back on %0d%% of reads", store_wait_pct);
     if (!$value$plusargs("particles=%d", particles)) particles = rand_range(20, MAXP - 6);

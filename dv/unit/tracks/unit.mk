@@ -28,14 +28,17 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 # (skipped linkings), lost (a stall long enough to lose frame counts), giveup (linkings whose
 # frame k+1 is reopened before their update pass), stopstall (skipped first frames of a run),
 # stoplost (a stall across a stop that loses frame counts), age (still particles tracked past
-# the largest age) and storewait (a long stall with store answers held back). A run listed as
-# tracks_<mode>_<seed> in the known failures file is reported but does not fail the target.
+# the largest age), storewait (a long stall with store answers held back), and idlelag,
+# idlestall and idlegiveup (the deadline, stall and giveup runs with a search idle that rises two
+# cycles after the last job has finished). A run listed as tracks_<mode>_<seed> in the known
+# failures file is reported but does not fail the target.
 TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:8 gap:9 \
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
 	reset:21 reset:22 reset:23 stop:31 stop:32 stop:33 restart:34 restart:35 \
 	stoplate:41 stoplate:42 stoplate:43 restartlate:44 restartlate:45 restartlate:46 \
 	stall:51 stall:52 stall:54 stall:55 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
-	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64
+	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64 \
+	idlelag:11 idlelag:12 idlestall:51 idlestall:52 idlegiveup:71 idlegiveup:72
 TRACKS_UNIT_KNOWN := dv/tests/known_failures.txt
 TRACKS_UNIT_LARGE := -GMAX_TRACKS=4096 -GMAXP=2100 -GNF=6 -GW=640 -GH=512 -GCYCLE_LIMIT=2000000
 
@@ -70,6 +73,9 @@ unit-tracks-small:
 	    stoplost) args="+deadline=1 +stop=1 +stall=38 +frames=44 +period=150" ;; \
 	    age) args="+deadline=0 +age=1 +frames=4110 +cycle_limit=3000000" ;; \
 	    storewait) args="+deadline=1 +stall=38 +frames=44 +period=150 +store_wait=30" ;; \
+	    idlelag) args="+deadline=1 +idle_lag=2" ;; \
+	    idlestall) args="+deadline=1 +stall=12 +idle_lag=2" ;; \
+	    idlegiveup) args="+deadline=1 +giveup=1 +idle_lag=2" ;; \
 	  esac; \
 	  echo "unit-tracks: apv_tracks_tb $$mode seed $$seed"; \
 	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed $$args \
