@@ -7,7 +7,11 @@ package apv_tracks_pkg;
   // The track table wrapper registers its inputs, so read data returns two cycles after the request
   localparam int unsigned TABLE_LATENCY = 2;
   localparam int unsigned PY_W = POS_W - 1;
-  localparam int unsigned SCAN_DEPTH = 8;
+
+  // A scan keeps one read in flight for every cycle of its round trip (table read, registered
+  // look-up port, look-up, state queue), so that it reads a track every cycle
+  localparam int unsigned SCAN_DEPTH = 9;
+
   localparam int unsigned HISTORY = 32;
   localparam int unsigned HISTORY_W = 5;
   localparam int unsigned RUN_ENDS = 4;
