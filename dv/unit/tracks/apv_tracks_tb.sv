@@ -100,6 +100,137 @@ module apv_tracks_tb
       .o_link_perf       (link_perf)
   );
 
+  // Register block on the tracks outputs
+  logic                   regs_write;
+  logic                   regs_awready;
+  logic                   regs_wready;
+  logic                   regs_bvalid;
+  logic [            1:0] regs_bresp;
+  logic                   regs_arvalid;
+  logic                   regs_arready;
+  logic [AXIL_ADDR_W-1:0] regs_araddr;
+  logic                   regs_rvalid;
+  logic [           31:0] regs_rdata;
+  logic [            1:0] regs_rresp;
+  cfg_t                   regs_cfg;
+  logic                   regs_irq;
+  logic                   task_arvalid = 1'b0;
+  logic [AXIL_ADDR_W-1:0] task_araddr = '0;
+  logic                   eob_push_r;
+  bit                     clear_at_eob = 0;
+  bit                     read_after_eob = 0;
+  int                     eob_clears = 0;
+  int                     eob_reads = 0;
+
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STAT_CLEAR = AXIL_ADDR_W'('h28);
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_CYCLES = AXIL_ADDR_W'('h70);
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_MAX = AXIL_ADDR_W'('h84);
+
+  always_ff @(posedge i_clk) eob_push_r <= i_rst_n && dut.u_seq.o_eob_push;
+
+  // Write STAT_CLEAR in the cycle that an EOB enters the output FIFO
+  assign regs_write   = i_rst_n && clear_at_eob && dut.u_seq.o_eob_push;
+
+  // Read LINK_CYCLES in the cycle after it, or as a task asks
+  assign regs_arvalid = task_arvalid || (i_rst_n && read_after_eob && eob_push_r);
+  assign regs_araddr  = task_arvalid ? task_araddr : ADDR_LINK_CYCLES;
+
+  apv_regs #(
+      .MAX_WIDTH (W),
+      .MAX_HEIGHT(H)
+  ) u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_axil_awvalid   (regs_write),
+      .o_axil_awready   (regs_awready),
+      .i_axil_awaddr    (ADDR_STAT_CLEAR),
+      .i_axil_awprot    (3'd0),
+      .i_axil_wvalid    (regs_write),
+      .o_axil_wready    (regs_wready),
+      .i_axil_wdata     (32'd1),
+      .i_axil_wstrb     (4'hF),
+      .o_axil_bvalid    (regs_bvalid),
+      .i_axil_bready    (1'b1),
+      .o_axil_bresp     (regs_bresp),
+      .i_axil_arvalid   (regs_arvalid),
+      .o_axil_arready   (regs_arready),
+      .i_axil_araddr    (regs_araddr),
+      .i_axil_arprot    (3'd0),
+      .o_axil_rvalid    (regs_rvalid),
+      .i_axil_rready    (1'b1),
+      .o_axil_rdata     (regs_rdata),
+      .o_axil_rresp     (regs_rresp),
+      .o_cfg_next       (regs_cfg),
+      .i_stat           (stat),
+      .i_live_tracks    (live_tracks),
+      .i_link_perf_valid(link_perf_valid),
+      .i_link_perf      (link_perf),
+      .o_irq            (regs_irq)
+  );
+
+  // Read one register, driving the channel between clock edges
+  task automatic read_register(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data);
+    task_araddr  = address;
+    task_arvalid = 1'b1;
+    while (!regs_arready) @(negedge i_clk);
+    @(negedge i_clk);
+    task_arvalid = 1'b0;
+    while (!regs_rvalid) @(negedge i_clk);
+    data = regs_rdata;
+  endtask
+
+  // A linking that finishes in the cycle of a clear is lost from the LINK figures, so both read
+  // back as zero after a clear in the cycle of its EOB push
+  always begin
+    @(negedge i_clk);
+    if (regs_write) begin
+      logic [31:0] cycles;
+      logic [31:0] largest;
+      if (!regs_awready || !regs_wready) begin
+        fail("STAT_CLEAR not taken in the cycle of the EOB push");
+      end else begin
+        eob_clears++;
+        repeat (4) @(negedge i_clk);
+        read_register(ADDR_LINK_CYCLES, cycles);
+        read_register(ADDR_LINK_MAX, largest);
+        if (cycles != 0 || largest != 0) begin
+          fail($sformatf(
+               "LINK_CYCLES %0d and LINK_MAX %0d after a clear in the cycle of the EOB push, expected 0",
+               cycles,
+               largest
+               ));
+        end
+      end
+    end
+  end
+
+  // A read taken after the EOB push already returns the figures of that linking, so it equals a
+  // read made a few cycles later
+  always begin
+    @(negedge i_clk);
+    if (regs_arvalid && !task_arvalid) begin
+      logic [31:0] early;
+      logic [31:0] later;
+      if (!regs_arready) begin
+        fail("LINK_CYCLES read not taken in the cycle after the EOB push");
+      end else begin
+        @(negedge i_clk);
+        while (!regs_rvalid) @(negedge i_clk);
+        early = regs_rdata;
+        eob_reads++;
+        repeat (4) @(negedge i_clk);
+        read_register(ADDR_LINK_CYCLES, later);
+        if (early != later) begin
+          fail($sformatf(
+               "LINK_CYCLES read %0d in the cycle after the EOB push, %0d four cycles later",
+               early,
+               later
+               ));
+        end
+      end
+    end
+  end
+
   // Test settings
   int          seed;
   bit          deadline_mode;
@@ -1757,6 +1888,14 @@ module apv_tracks_tb
     host_ready_pct = deadline_mode ? rand_range(5, 60) : rand_range(30, 100);
     store_ready_pct = rand_range(50, 100);
     if (!$value$plusargs("store_wait=%d", store_wait_pct)) store_wait_pct = 0;
+    if ($test$plusargs("clear_at_eob")) begin
+      clear_at_eob = 1;
+      $display("STAT_CLEAR written in the cycle of every EOB push");
+    end
+    if ($test$plusargs("read_after_eob")) begin
+      read_after_eob = 1;
+      $display("LINK_CYCLES read in the cycle after every EOB push");
+    end
     if ($value$plusargs("idle_lag=%d", idle_lag))
       $display("search idle rises %0d cycles late", idle_lag);
     wait_state = 32'h9E37_79B9 ^ 32'(seed);
@@ -1896,6 +2035,14 @@ module apv_tracks_tb
     if (stat_lost != lost_batches) fail("counts-lost pulses differ from flagged EOB records");
     if (stat_batches != got_batches) fail("batch done pulses differ from EOB records");
     if (perf_checked != got_batches) fail("linking times differ from EOB records");
+    if (clear_at_eob) begin
+      $display("clears: %0d STAT_CLEAR writes in the cycle of an EOB push", eob_clears);
+      if (eob_clears == 0) fail("no STAT_CLEAR met an EOB push");
+    end
+    if (read_after_eob) begin
+      $display("reads: %0d LINK_CYCLES reads in the cycle after an EOB push", eob_reads);
+      if (eob_reads == 0) fail("no LINK_CYCLES read followed an EOB push");
+    end
     if (int'(live_tracks) != $countones(live_ids_valid)) begin
       fail($sformatf(
            "live tracks %0d, records leave %0d live", live_tracks, $countones(live_ids_valid)));

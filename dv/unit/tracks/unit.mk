@@ -18,7 +18,8 @@ TRACKS_UNIT_RTL := \
 	rtl/tracks/apv_tracks_update.sv \
 	rtl/tracks/apv_tracks_batch.sv \
 	rtl/tracks/apv_tracks_seq.sv \
-	rtl/tracks/apv_tracks.sv
+	rtl/tracks/apv_tracks.sv \
+	rtl/regs/apv_regs.sv
 TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style
@@ -28,17 +29,20 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 # (skipped linkings), lost (a stall long enough to lose frame counts), giveup (linkings whose
 # frame k+1 is reopened before their update pass), stopstall (skipped first frames of a run),
 # stoplost (a stall across a stop that loses frame counts), age (still particles tracked past
-# the largest age), storewait (a long stall with store answers held back), and idlelag,
-# idlestall and idlegiveup (the deadline, stall and giveup runs with a search idle that rises two
-# cycles after the last job has finished). A run listed as tracks_<mode>_<seed> in the known
-# failures file is reported but does not fail the target.
+# the largest age), storewait (a long stall with store answers held back), idlelag, idlestall
+# and idlegiveup (the deadline, stall and giveup runs with a search idle that rises two cycles
+# after the last job has finished), and cleareob and readeob (STAT_CLEAR written to a register
+# block on the outputs in the cycle of every EOB push, or LINK_CYCLES read from it in the cycle
+# after). A run listed as tracks_<mode>_<seed> in the known failures file is reported but does
+# not fail the target.
 TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:8 gap:9 \
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
 	reset:21 reset:22 reset:23 stop:31 stop:32 stop:33 restart:34 restart:35 \
 	stoplate:41 stoplate:42 stoplate:43 restartlate:44 restartlate:45 restartlate:46 \
 	stall:51 stall:52 stall:54 stall:55 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
 	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64 \
-	idlelag:11 idlelag:12 idlestall:51 idlestall:52 idlegiveup:71 idlegiveup:72
+	idlelag:11 idlelag:12 idlestall:51 idlestall:52 idlegiveup:71 idlegiveup:72 \
+	cleareob:1 cleareob:2 readeob:1 readeob:2
 TRACKS_UNIT_KNOWN := dv/tests/known_failures.txt
 TRACKS_UNIT_LARGE := -GMAX_TRACKS=4096 -GMAXP=2100 -GNF=6 -GW=640 -GH=512 -GCYCLE_LIMIT=2000000
 
@@ -76,12 +80,14 @@ unit-tracks-small:
 	    idlelag) args="+deadline=1 +idle_lag=2" ;; \
 	    idlestall) args="+deadline=1 +stall=12 +idle_lag=2" ;; \
 	    idlegiveup) args="+deadline=1 +giveup=1 +idle_lag=2" ;; \
+	    cleareob) args="+deadline=0 +clear_at_eob" ;; \
+	    readeob) args="+deadline=0 +read_after_eob" ;; \
 	  esac; \
 	  echo "unit-tracks: apv_tracks_tb $$mode seed $$seed"; \
 	  $(TRACKS_UNIT_BUILD)/obj/Vapv_tracks_tb +seed=$$seed $$args \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log 2>&1; \
 	  rc=$$?; \
-	  grep -E "^(reset|summary|searches|stops|stall|giveup|age|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
+	  grep -E "^(reset|summary|searches|stops|stall|giveup|age|clears|reads|PASS|FAIL|ERROR)" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log | head -n 8; \
 	  known=$$(grep -c "^tracks_$${mode}_$$seed " $(TRACKS_UNIT_KNOWN) 2>/dev/null); \
 	  if [ $$rc -ne 0 ] || ! grep -q "^PASS apv_tracks_tb" $(TRACKS_UNIT_BUILD)/$$mode.$$seed.log; then \
 	    if [ "$$known" = "1" ]; then \
