@@ -185,7 +185,7 @@ Offset   Name              Access  Contents
 0x88     ``STAT_ACCT_LOST``  RO    Batches whose frame counts were lost
 =======  ================  ======  ===============================================
 
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. It follows a change of the track table within two cycles. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``, and a linking that finishes in the cycle of a clear is lost from them like a counter event. ``STAT_CLEAR`` leaves ``IRQ_STATUS`` as it is, so an event in the cycle of a clear still sets its status bit.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. It follows a change of the track table within two cycles. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. Its figures are written into the ``LINK`` registers in the next cycle, so a read accepted from the second cycle after the EOB entered the FIFO returns them. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``, and a linking whose figures are written in the cycle of a clear is lost from them like a counter event. ``STAT_CLEAR`` leaves ``IRQ_STATUS`` as it is, so an event in the cycle of a clear still sets its status bit.
 
 Float factors
 ~~~~~~~~~~~~~
@@ -216,7 +216,7 @@ Writes to ``CTRL``, ``GEOM``, ``DETECT`` and ``LINK`` land in shadow registers, 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. It is driven from those two registers without a further flop, so it follows a status event or a register write in the next cycle. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record as it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, input error by any malformed input case, and accounting lost by an EOB with the counts-lost bit.
+``o_irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set. It is driven from a flop that is loaded with the next values of those two registers, so it follows a status event or a register write in the next cycle. A status bit is set by its event, and writing 1 clears it. An event in the same cycle as the clearing write keeps the bit set. Batch done is set by every EOB record in the cycle after it enters the output FIFO, drop by any of the five drop counters (FIFO, cap, link, table and late), late by a late END record, input error by any malformed input case, and accounting lost by an EOB with the counts-lost bit.
 
 Reset
 -----

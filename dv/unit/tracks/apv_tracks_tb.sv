@@ -117,6 +117,7 @@ module apv_tracks_tb
   logic                   task_arvalid = 1'b0;
   logic [AXIL_ADDR_W-1:0] task_araddr = '0;
   logic                   eob_push_r;
+  logic                   eob_push_r2;
   bit                     clear_at_eob = 0;
   bit                     read_after_eob = 0;
   int                     eob_clears = 0;
@@ -127,12 +128,14 @@ module apv_tracks_tb
   localparam logic [AXIL_ADDR_W-1:0] ADDR_LINK_MAX = AXIL_ADDR_W'('h84);
 
   always_ff @(posedge i_clk) eob_push_r <= i_rst_n && dut.u_seq.o_eob_push;
+  always_ff @(posedge i_clk) eob_push_r2 <= i_rst_n && eob_push_r;
 
-  // Write STAT_CLEAR in the cycle that an EOB enters the output FIFO
-  assign regs_write   = i_rst_n && clear_at_eob && dut.u_seq.o_eob_push;
+  // Write STAT_CLEAR in the cycle after an EOB enters the output FIFO, when its figures are written
+  assign regs_write   = i_rst_n && clear_at_eob && eob_push_r;
 
-  // Read LINK_CYCLES in the cycle after it, or as a task asks
-  assign regs_arvalid = task_arvalid || (i_rst_n && read_after_eob && eob_push_r);
+  // Read LINK_CYCLES in the second cycle after it, the first that returns the new figures, or as a
+  // task asks
+  assign regs_arvalid = task_arvalid || (i_rst_n && read_after_eob && eob_push_r2);
   assign regs_araddr  = task_arvalid ? task_araddr : ADDR_LINK_CYCLES;
 
   apv_regs #(
@@ -179,15 +182,15 @@ module apv_tracks_tb
     data = regs_rdata;
   endtask
 
-  // A linking that finishes in the cycle of a clear is lost from the LINK figures, so both read
-  // back as zero after a clear in the cycle of its EOB push
+  // A linking whose figures are written in the cycle of a clear is lost from the LINK figures, so
+  // both read back as zero after a clear in the cycle after its EOB push
   always begin
     @(negedge i_clk);
     if (regs_write) begin
       logic [31:0] cycles;
       logic [31:0] largest;
       if (!regs_awready || !regs_wready) begin
-        fail("STAT_CLEAR not taken in the cycle of the EOB push");
+        fail("STAT_CLEAR not taken in the cycle after the EOB push");
       end else begin
         eob_clears++;
         repeat (4) @(negedge i_clk);
@@ -195,7 +198,7 @@ module apv_tracks_tb
         read_register(ADDR_LINK_MAX, largest);
         if (cycles != 0 || largest != 0) begin
           fail($sformatf(
-               "LINK_CYCLES %0d and LINK_MAX %0d after a clear in the cycle of the EOB push, expected 0",
+               "LINK_CYCLES %0d and LINK_MAX %0d after a clear in the cycle after the EOB push, expected 0",
                cycles,
                largest
                ));
@@ -204,15 +207,15 @@ module apv_tracks_tb
     end
   end
 
-  // A read taken after the EOB push already returns the figures of that linking, so it equals a
-  // read made a few cycles later
+  // A read taken in the second cycle after the EOB push already returns the figures of that
+  // linking, so it equals a read made a few cycles later
   always begin
     @(negedge i_clk);
     if (regs_arvalid && !task_arvalid) begin
       logic [31:0] early;
       logic [31:0] later;
       if (!regs_arready) begin
-        fail("LINK_CYCLES read not taken in the cycle after the EOB push");
+        fail("LINK_CYCLES read not taken in the second cycle after the EOB push");
       end else begin
         @(negedge i_clk);
         while (!regs_rvalid) @(negedge i_clk);
@@ -222,7 +225,7 @@ module apv_tracks_tb
         read_register(ADDR_LINK_CYCLES, later);
         if (early != later) begin
           fail($sformatf(
-               "LINK_CYCLES read %0d in the cycle after the EOB push, %0d four cycles later",
+               "LINK_CYCLES read %0d in the second cycle after the EOB push, %0d four cycles later",
                early,
                later
                ));
@@ -1890,11 +1893,11 @@ module apv_tracks_tb
     if (!$value$plusargs("store_wait=%d", store_wait_pct)) store_wait_pct = 0;
     if ($test$plusargs("clear_at_eob")) begin
       clear_at_eob = 1;
-      $display("STAT_CLEAR written in the cycle of every EOB push");
+      $display("STAT_CLEAR written in the cycle after every EOB push");
     end
     if ($test$plusargs("read_after_eob")) begin
       read_after_eob = 1;
-      $display("LINK_CYCLES read in the cycle after every EOB push");
+      $display("LINK_CYCLES read in the second cycle after every EOB push");
     end
     if ($value$plusargs("idle_lag=%d", idle_lag))
       $display("search idle rises %0d cycles late", idle_lag);
@@ -2036,11 +2039,11 @@ module apv_tracks_tb
     if (stat_batches != got_batches) fail("batch done pulses differ from EOB records");
     if (perf_checked != got_batches) fail("linking times differ from EOB records");
     if (clear_at_eob) begin
-      $display("clears: %0d STAT_CLEAR writes in the cycle of an EOB push", eob_clears);
+      $display("clears: %0d STAT_CLEAR writes in the cycle after an EOB push", eob_clears);
       if (eob_clears == 0) fail("no STAT_CLEAR met an EOB push");
     end
     if (read_after_eob) begin
-      $display("reads: %0d LINK_CYCLES reads in the cycle after an EOB push", eob_reads);
+      $display("reads: %0d LINK_CYCLES reads in the second cycle after an EOB push", eob_reads);
       if (eob_reads == 0) fail("no LINK_CYCLES read followed an EOB push");
     end
     if (int'(live_tracks) != $countones(live_ids_valid)) begin

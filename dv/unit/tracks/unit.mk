@@ -32,8 +32,8 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 # the largest age), storewait (a long stall with store answers held back), idlelag, idlestall
 # and idlegiveup (the deadline, stall and giveup runs with a search idle that rises two cycles
 # after the last job has finished), and cleareob and readeob (STAT_CLEAR written to a register
-# block on the outputs in the cycle of every EOB push, or LINK_CYCLES read from it in the cycle
-# after). A run listed as tracks_<mode>_<seed> in the known failures file is reported but does
+# block on the outputs in the cycle after every EOB push, or LINK_CYCLES read from it in the
+# second cycle after). A run listed as tracks_<mode>_<seed> in the known failures file is reported but does
 # not fail the target.
 TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:8 gap:9 \
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
