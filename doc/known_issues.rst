@@ -31,7 +31,7 @@ Missed targets and checks not run
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time margin
-     - The first linking of a run, with about 8,159 one-point tracks, is the longest. In ``make measure-linktime`` it takes 361,677 cycles at the reset radii (r1 6 pixels, rb 20 pixels) and 407,391 cycles at the largest legal radii (r1 7.5 pixels, rb 24 pixels), which misses the specification's limit of 400,000 by 7,391 cycles. The difference is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late, every record matches the model and the next linking takes 183,124 cycles. Linkings with 8,172 to 8,192 live tracks take 180,696 to 183,124 cycles at these radii. Each search lane keeps seven jobs in flight, which brings the lane to 44,287 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells. r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured.
+     - The first linking of a run, with about 8,159 one-point tracks, is the longest. In ``make measure-linktime`` it takes 362,295 cycles at the reset radii (r1 6 pixels, rb 20 pixels) and 407,675 cycles at the largest legal radii (r1 7.5 pixels, rb 24 pixels), which misses the specification's limit of 400,000 by 7,675 cycles. The difference is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late, every record matches the model and the next linking takes 183,582 cycles. Linkings with 8,172 to 8,192 live tracks take 181,228 to 183,582 cycles at these radii. Each search lane keeps seven jobs in flight, which brings the lane to 43,144 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells (on an earlier design). r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured. The figures before the block outputs were registered were 361,677 and 407,391 cycles.
 
 Behaviour to be aware of
 ------------------------

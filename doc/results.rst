@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. The linking time at the largest legal radii was measured later, on commit e8b53e1, whose RTL and testbench are the same, and the same run gave every figure of the first linking time case again. Every figure but the linking time is the same as in the release before, because the cell count reductions of this release change no record.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. Every figure but the linking time is the same as in the release before, because the cell count reductions of that release change no record. The linking times were measured again, with both cases of ``measure-linktime``, on the RTL of commit 610b55d, which sends every output of a hardened block from a flop and adds a few cycles to a linking.
 
 Results
 -------
@@ -42,12 +42,12 @@ Results
      - measured
    * - Linking time, r1 6 and rb 20 pixels
      - at most 400,000 cycles a frame
-     - 361,677 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 163,172 to 165,276 with 8,172 to 8,192 live tracks
+     - 362,295 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 163,754 to 165,764 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - met
    * - Linking time, r1 7.5 and rb 24 pixels
      - at most 400,000 cycles a frame
-     - 407,391 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 180,696 to 183,124 with 8,172 to 8,192 live tracks
+     - 407,675 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 181,228 to 183,582 with 8,172 to 8,192 live tracks
      - ``measure-linktime``
      - missed
 
@@ -180,15 +180,15 @@ Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW 
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 first pass  21,522   0        0          21,520   0            21,918       8,159
-0           361,677  323,367  16,662     21,645   8,159        362,073      339
-1           165,276  127,107  16,627     21,539   8,172        165,672      238
-2           164,800  126,309  16,665     21,823   8,192        165,182      242
-3           164,345  126,071  16,637     21,634   8,192        164,757      215
-4           163,172  124,961  16,613     21,595   8,192        163,554      202
-5           163,384  125,043  16,611     21,727   8,192        163,778      209
+0           362,295  323,981  16,664     21,647   8,159        362,691      339
+1           165,764  127,591  16,629     21,541   8,172        166,160      238
+2           165,351  126,855  16,667     21,826   8,192        165,733      242
+3           164,954  126,677  16,639     21,635   8,192        165,366      215
+4           163,754  125,539  16,615     21,597   8,192        164,136      202
+5           163,910  125,565  16,613     21,729   8,192        164,304      209
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 361,677 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than in the release before, because each search lane now holds seven jobs in flight instead of twelve, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 362,295 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than in the release before, because each search lane now holds seven jobs in flight instead of twelve, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
 At r1 7.5 and rb 24 pixels linking 0 misses the limit.
 
@@ -197,15 +197,15 @@ Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW 
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 first pass  21,522   0        0          21,520   0            21,918       8,159
-0           407,391  369,085  16,660     21,643   8,159        407,787      337
-1           183,124  144,959  16,622     21,540   8,172        183,520      233
-2           182,211  143,715  16,670     21,823   8,192        182,593      247
-3           181,384  143,105  16,637     21,639   8,192        181,796      215
-4           180,696  142,485  16,616     21,592   8,192        181,078      205
-5           180,985  142,645  16,610     21,727   8,192        181,379      208
+0           407,675  369,365  16,662     21,645   8,159        408,071      337
+1           183,582  145,413  16,624     21,542   8,172        183,978      233
+2           182,742  144,241  16,672     21,826   8,192        183,124      247
+3           181,812  143,529  16,639     21,641   8,192        182,224      215
+4           181,228  143,013  16,618     21,594   8,192        181,610      205
+5           181,439  143,095  16,612     21,729   8,192        181,833      208
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-Linking 0 takes 407,391 cycles, 7,391 over the specification's limit of 400,000, so ``make measure-linktime`` fails. The whole increase over the reset radii is in the claim rounds (369,085 cycles against 323,367), because every one of its tracks is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. Its batch has no late bit, no late END record and no link drop, and every record matches the model. Linking 1 takes 183,124 cycles. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 180,696 to 183,124 cycles.
+Linking 0 takes 407,675 cycles, 7,675 over the specification's limit of 400,000, so ``make measure-linktime`` fails. The whole increase over the reset radii is in the claim rounds (369,365 cycles against 323,981), because every one of its tracks is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. Its batch has no late bit, no late END record and no link drop, and every record matches the model. Linking 1 takes 183,582 cycles. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 181,228 to 183,582 cycles.
 
 False peaks at a wall and a glare band
 --------------------------------------

@@ -63,7 +63,8 @@ make lint test elab mutants coverage formal
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 361,677 cycles in the worst linking (the first of the run, 8,159 one-point tracks), 163,172 to 165,276 with 8,172 to 8,192 live tracks | `measure-linktime` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 362,295 cycles in the worst linking (the first of the run, 8,159 one-point tracks), 163,754 to 165,764 with 8,172 to 8,192 live tracks | `measure-linktime` |
+| Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | missed: 407,675 cycles in the first linking of the run (8,159 one-point tracks), which still ends before its deadline; 181,228 to 183,582 with 8,172 to 8,192 live tracks | `measure-linktime` |
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
 | Timing at 480 MHz, slow corner | no negative slack | +151.6 ps worst slack with the PDK's macro libraries, before placement | `synth` |
