@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. Every figure but the linking time is the same as in the release before, because the cell count reductions of that release change no record. The linking times were measured again, with both cases of ``measure-linktime``, on the RTL of commit 610b55d, which sends every output of a hardened block from a flop and adds a few cycles to a linking.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. Every figure but the linking time is the same as in the release before, because the cell count reductions of that release change no record. The linking times and both link correctness figures were measured again on the RTL of commit 610b55d, which sends every output of a hardened block from a flop and adds a few cycles to a linking. The link correctness figures came out the same as before, link for link.
 
 Results
 -------
