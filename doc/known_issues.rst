@@ -27,7 +27,7 @@ Missed targets and checks not run
 
        The fix for ``apv_tracks`` and the search lane is to send ``o_link_perf_valid`` and ``o_idle`` from flops. Two layouts at most fit on the machine at once, and the reduced blocks were ready two hours before the end of the session, so no block could be laid out twice this session.
    * - CI run time
-     - ``.ci/run`` took 30.0 minutes (1,797 s) on a clean clone of 41f8ceb with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running five layouts, a soak and two target measurements at the same time. Its ``make mutants`` ran 43 rows (40 killed, 2 proved equivalent, 1 waived), and ``make coverage`` gave 98.7% of lines and 99.2% of branches with all 27 cover points. The release before took 21.3 minutes (1,275 s) on an otherwise idle machine. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
+     - ``.ci/run`` took 30.0 minutes (1,797 s) on a clean clone of 41f8ceb with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running four layouts, a soak and two link measurements at the same time. Its ``make mutants`` ran 43 rows (40 killed, 2 proved equivalent, 1 waived), and ``make coverage`` gave 98.7% of lines and 99.2% of branches with all 27 cover points. The release before took 21.3 minutes (1,275 s) on an otherwise idle machine. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time margin
