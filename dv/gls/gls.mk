@@ -124,7 +124,7 @@ gls-reset: gls-netlist
 # Gate-level simulation of one routed block with its own unit testbench, outside CI
 
 PNR_BUILD ?= $(BUILD)
-GLS_ROUTED_BLOCKS := apv_assign apv_regs apv_fit apv_pstore apv_tracks
+GLS_ROUTED_BLOCKS := apv_assign apv_regs apv_detect apv_fit apv_pstore apv_tracks
 GLS_ROUTED_DIR = $(BUILD)/gls-routed/$(BLOCK)
 GLS_ROUTED_NETLIST = $(abspath $(PNR_BUILD))/pnr/results/asap7/apv_top_$(BLOCK)/base/6_final.v
 GLS_ROUTED_FLAT = $(GLS_ROUTED_DIR)/flat/$(BLOCK)_flat.v
@@ -137,6 +137,7 @@ GLS_ROUTED_SHADOW = $(GLS_ROUTED_DIR)/shadow/$(BLOCK)_shadow.sv
 GLS_ROUTED_TB_SOURCE = $(filter %/$(GLS_ROUTED_TB).sv,$(GLS_ROUTED_SOURCES_$(BLOCK)))
 GLS_ROUTED_TB_COPY = $(GLS_ROUTED_DIR)/shadow/$(GLS_ROUTED_TB).sv
 GLS_ROUTED_TIMEOUT ?= 7200
+GLS_ROUTED_PASS = $(or $(GLS_ROUTED_PASS_$(BLOCK)),PASS $(GLS_ROUTED_TB))
 
 # Each block names its unit testbench, the sources of that testbench's build without the block's
 # RTL, the block parameters that the testbench sets, which the netlist must accept, the testbench
@@ -158,6 +159,23 @@ GLS_ROUTED_RUNS_apv_regs := $(REGS_SEEDS)
 GLS_ROUTED_ARGS_apv_regs_steady_host := +profile=steady_host
 GLS_ROUTED_ARGS_apv_regs_slow_host := +profile=slow_host
 GLS_ROUTED_ARGS_apv_regs_event_storm := +profile=event_storm
+
+# The detection testbench drives the RTL of apv_ingest into the netlist of apv_detect. Each run is
+# one case of the unit cases, written by the same script as for the RTL, on one seed.
+GLS_ROUTED_TB_apv_detect := tb_detect
+GLS_ROUTED_SOURCES_apv_detect := $(DETECT_UNIT_RTL) $(DETECT_UNIT_DIR)/tb_detect.sv
+GLS_ROUTED_PARAMS_apv_detect := MAX_WIDTH
+GLS_ROUTED_TB_PARAMS_apv_detect :=
+GLS_ROUTED_PASS_apv_detect := tb_detect: PASS
+GLS_DETECT_CASES ?= random_rows dense_particles wall_glare ref_guard back_to_back stalls checker reset \
+	random_mix_a random_mix_b random_mix_c width_change saturation full_width malformed stop_order \
+	extreme_factors row_start row_start_gaps edge_ties flat_noise black_breaks no_room \
+	wall_glare_stall ref_guard_stall checker_stall malformed_stall stop_order_stall
+GLS_ROUTED_PREP_apv_detect = $(PYTHON) -B $(DETECT_UNIT_DIR)/detect_cases.py --out $(GLS_ROUTED_DIR)/cases \
+	$(GLS_DETECT_CASES)
+GLS_ROUTED_RUNS_apv_detect = $(addsuffix :11,$(GLS_DETECT_CASES))
+$(foreach case,$(GLS_DETECT_CASES),$(eval GLS_ROUTED_ARGS_apv_detect_$(case) = \
+	+stim=$$(GLS_ROUTED_DIR)/cases/$(case).stim +expect=$$(GLS_ROUTED_DIR)/cases/$(case).exp))
 
 GLS_ROUTED_TB_apv_fit := apv_fit_tb
 GLS_ROUTED_SOURCES_apv_fit := $(FIT_UNIT_RTL) $(FIT_UNIT_DIR)/apv_fit_tb.sv
@@ -222,9 +240,9 @@ gls_routed_run = \
 	timeout $(GLS_ROUTED_TIMEOUT) $(GLS_ROUTED_BIN) +seed=$(2) $(GLS_ROUTED_ARGS_$(BLOCK)_$(1)) \
 	  +verilator+rand+reset+2 +verilator+seed+$(2) > $$log 2>&1; \
 	rc=$$?; \
-	grep -E "^(PASS|FAIL|ERROR|%Error)|checks|summary" $$log | tail -n 6; \
+	grep -E "^(tb_detect: )?(PASS|FAIL|ERROR)|^%Error|checks|summary" $$log | tail -n 6; \
 	echo "gls-routed: $(1) seed $(2) took $$(( $$(date +%s) - start )) s"; \
-	if [ $$rc -ne 0 ] || ! grep -q "^PASS $(GLS_ROUTED_TB)" $$log; then \
+	if [ $$rc -ne 0 ] || ! grep -q "^$(GLS_ROUTED_PASS)" $$log; then \
 	  echo "gls-routed: $(1) seed $(2) FAILED, exit code $$rc"; status=1; \
 	fi;
 
