@@ -24,7 +24,7 @@ export MACRO_PLACEMENT_TCL = $(APV_BLOCK_DIR)/macro_place.tcl
 # Keep the pins off the left and right edges, where the macro columns leave no rows for port buffers
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 
-# Build one clock tree over the macros and the flops. With separate trees the macro clocks arrived
-# up to 350 ps after those of their pin flops at the fast corner, and hold repair took 6,631 buffers.
-# In one tree a macro shares its leaf buffer, or its level, with the flops around its clock pin.
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
+# Keep the flow's clock tree, with the macro clocks on a tree of their own balanced against that of the
+# flops. In these columns it needed 499 hold buffers after clock tree synthesis. One tree over macros and
+# flops together (-no_insertion_delay) needed 1,039, because it hung the macro clock pins on branch
+# buffers of the tree over long wires, and fixed sink clusters of 10 within 20 um needed 2,124.
