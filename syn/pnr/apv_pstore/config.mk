@@ -28,3 +28,8 @@ export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 # flops. In these columns it needed 499 hold buffers after clock tree synthesis. One tree over macros and
 # flops together (-no_insertion_delay) needed 1,039, because it hung the macro clock pins on branch
 # buffers of the tree over long wires, and fixed sink clusters of 10 within 20 um needed 2,124.
+
+# Repair hold at clock tree synthesis and after global route to 10 ps above zero. The layout of
+# 2e2470d entered detailed route with -7.8 ps of hold, left after the incremental route of the
+# buffers that its global route repair had inserted.
+export HOLD_SLACK_MARGIN = 10
