@@ -215,6 +215,12 @@ GLS_ROUTED_ARGS_apv_tracks_stall := +deadline=1 +stall=12
 GLS_ROUTED_ARGS_apv_tracks_giveup := +deadline=1 +giveup=1
 GLS_ROUTED_ARGS_apv_tracks_stopstall := +deadline=1 +stop=1 +stall=12
 GLS_ROUTED_ARGS_apv_tracks_age := +deadline=0 +age=1 +frames=4110 +cycle_limit=3000000
+GLS_ROUTED_ARGS_apv_tracks_storewait := +deadline=1 +stall=38 +frames=44 +period=150 +store_wait=30
+GLS_ROUTED_ARGS_apv_tracks_idlelag := +deadline=1 +idle_lag=2
+GLS_ROUTED_ARGS_apv_tracks_idlestall := +deadline=1 +stall=12 +idle_lag=2
+GLS_ROUTED_ARGS_apv_tracks_idlegiveup := +deadline=1 +giveup=1 +idle_lag=2
+GLS_ROUTED_ARGS_apv_tracks_cleareob := +deadline=0 +clear_at_eob
+GLS_ROUTED_ARGS_apv_tracks_readeob := +deadline=0 +read_after_eob
 
 GLS_ROUTED_VERILATOR_FLAGS = --binary --timing --assert \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
