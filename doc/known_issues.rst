@@ -13,19 +13,17 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing after placement
-     - ``make synth`` meets 480 MHz at the slow corner with the PDK's macro libraries, with a worst slack of +151.6 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` met 480 MHz at the slow corner with the PDK's macro libraries on 8e0b72f, with a worst slack of +151.6 ps before placement and wires. It was not run again on the design whose block outputs leave from flops. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
-     - Missed after more than two attempts at every block that has not passed, and resolved with the miss listed. The best figure of each block, with the commit laid out:
+     - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
-       - ``apv_assign`` (32023d1, the RTL of this release) is routed with no DRC violation and no negative slack at either corner, worst setup +177.5 ps and worst hold +11.1 ps, and its routed netlist passes its unit testbench.
-       - ``apv_regs`` (8b436de), ``apv_ingest`` (16effe1) and ``apv_fit`` (ea86b8b) passed on earlier RTL and were not laid out again. The flow synthesizes each well under 50,000 cells.
-       - ``apv_pstore`` (dd32eea, the RTL of this release) passed global route with +1.9 ps of setup and +10.2 ps of hold, after its macros were spaced 12 um apart so that the clock buffers of the macros stay beside them. It was stopped by hand in the first iteration of detailed route, 10% through it after 17 minutes at 22 GB of the machine's 24, because it could not finish within the session. A block of 86,949 cells, of which 38,172 are tap and end cap cells that the wider spacing brings, may not route within the machine's memory at all. The earlier runs stopped at clock tree synthesis with -181.4 ps of hold at the record RAM pins, the cause being described in ``syn/pnr/README.rst``. The macro clock tree is still not balanced (the record RAM clocks arrive 666 to 971 ps after the edge at the fast corner, against 736 ps at their pin flops), and hold repair closes the gap with 6,631 buffers.
-       - ``apv_tracks`` (2be38eb) had -216.4 ps of setup (-1,245.1 ps over 15 endpoints) after clock tree synthesis, worst on ``o_link_perf_valid``, which leaves the unit through four levels of OR gates from the late-pending register of its batch stage. It was stopped after global route for memory.
-       - The search lane (ebe7007) had -140.4 ps of setup after clock tree synthesis on one endpoint, ``o_idle``, which leaves the lane through five levels of OR gates. It was stopped in global route for memory, and ``apv_search`` itself, which places the lane twice, was not run.
-       - ``apv_detect`` (bcf2f05, 43,870 cells in the flow, laid out whole) was not run for want of a free slot.
-       - The top was not run, because it reads the abstract of every block and only ``apv_assign`` has one of this release's RTL.
+       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_fit`` (e307865) and ``apv_assign`` (32023d1, whose RTL is unchanged since) are routed with no DRC violation and no negative slack at either corner. The routed netlists of ``apv_regs``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). ``apv_ingest`` has +2.9 ps of hold at the fast corner.
+       - ``apv_pstore`` (2e2470d) now has a die sized to its macros, with the macros in facing columns, and 11,209 tap and end cap cells instead of 38,172. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers, not the few hundred aimed at. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of the session. A hold margin of 10 ps is set for the next run but was not laid out. Its first run of this floorplan (ef0f927), with one clock tree over macros and flops, needed 1,039 hold buffers at clock tree synthesis and was stopped in global route.
+       - ``apv_detect`` (e307865) had +218.6 ps of setup and +11.2 ps of hold after global route, with no hold buffer. The first iteration of detailed route took 42 minutes on 3 threads at a peak of 12.4 GB and left 10,179 violations, and the run was stopped in the second to leave the memory to ``apv_pstore``. The two detailed routes cannot run together on the machine's 24 GB, and each needs more than two hours.
+       - ``apv_tracks`` (7f74a32), with every output leaving from a flop, had +82.4 ps of setup after clock tree synthesis (from -216.4 ps before) and +53.4 ps of setup and +20.9 ps of hold after global route. It was run only to global route for want of time.
+       - The search lane has +249.0 ps of setup at the floorplan with its outputs from flops and has not been laid out since. ``apv_search`` and the top have not been run, because they read the abstracts of the lane and of every block.
 
-       The fix for ``apv_tracks`` and the search lane is to send ``o_link_perf_valid`` and ``o_idle`` from flops. Two layouts at most fit on the machine at once, and the reduced blocks were ready two hours before the end of the session, so no block could be laid out twice this session.
+       The gate-level runs of ``apv_detect`` and ``apv_pstore`` used their netlists after global route and pass (``make gls-routed`` with ``GLS_ROUTED_NETLIST``), so no routed netlist of either has been simulated.
    * - CI run time
      - ``.ci/run`` took 30.0 minutes (1,797 s) on a clean clone of 41f8ceb with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running four layouts, a soak and two link measurements at the same time. Its ``make mutants`` ran 43 rows (40 killed, 2 proved equivalent, 1 waived), and ``make coverage`` gave 98.7% of lines and 99.2% of branches with all 27 cover points. The release before took 21.3 minutes (1,275 s) on an otherwise idle machine. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
@@ -85,7 +83,7 @@ Weaknesses found
    * - Mutant table order
      - The first mutant table was drawn and frozen before any run but committed after the first runs. It was committed unchanged.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on this release's netlist (8e0b72f, 208,071 cells), which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1, whose RTL and testbench are this release's, passes three runs. The routed ``apv_regs`` (8b436de) and ``apv_fit`` (16effe1) passed three runs each on RTL that has changed since. No routed netlist of ``apv_pstore``, ``apv_tracks``, ``apv_fit`` or ``apv_regs`` of this release's RTL has been simulated, because their layouts have not finished. No netlist of ``apv_ingest`` (no unit testbench), ``apv_detect`` or ``apv_search`` has been simulated either, and ``gls-routed`` does not link the lane macro of ``apv_search``. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on the netlist of 8e0b72f (208,071 cells), before the block outputs were registered, which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1 and the routed ``apv_regs`` and ``apv_fit`` from e307865 pass three runs each, and ``apv_detect`` and ``apv_pstore`` pass on their netlists after global route. No routed netlist of ``apv_tracks``, ``apv_ingest`` (no unit testbench) or ``apv_search`` has been simulated, ``gls-routed`` does not link the lane macro of ``apv_search``, and the tracks modes added in this release (the late search idle, and the clear and read at the EOB push) have not run at gate level. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Registered search ready
      - ``apv_search`` registers its job ready from the lane readies and a spare flag of each lane, which is set while a lane will still have a free context after taking a job. A copy of the design without the spare flag passed ``make unit-search`` and took about the same number of cycles in its scenarios (for example 300,637 against 300,698), so no test depends on that path, and its linking time benefit was not shown. Two of the new assertions are true by construction and check little: ``a_ready_one_late`` of ``apv_search`` leaves the spare flag out, and ``a_perf_only_after_eob`` of ``apv_tracks_batch`` repeats the register it checks.
    * - Register file collisions

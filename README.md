@@ -68,8 +68,8 @@ make lint test elab mutants coverage formal
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
 | Timing at 480 MHz, slow corner | no negative slack | +151.6 ps worst slack with the PDK's macro libraries, before placement | `synth` |
-| Layout | routed, no DRC, no negative slack | missed: `apv_assign` routed on this release's RTL with 0 DRC and no negative slack at either corner (worst setup +177.5 ps, worst hold +11.1 ps); `apv_regs`, `apv_ingest` and `apv_fit` passed on earlier RTL; `apv_pstore` passed global route (+1.9 ps setup, +10.2 ps hold) and was not routed to the end; the search lane (-140.4 ps on `o_idle`) and `apv_tracks` (-216.4 ps on `o_link_perf_valid`) stopped after clock tree synthesis; `apv_detect` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
+| Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` (+123.3 ps setup, -7.8 ps hold after global route) and `apv_detect` (+218.6 ps, +11.2 ps) stopped in detailed route; `apv_tracks` +53.4 ps setup and +20.9 ps hold after global route, not routed; the search lane, `apv_search` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 208,071 standard cells and 36,900 flops (`make synth` on 8e0b72f, whose RTL is this release's). Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. This release's synthesized netlist passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlist of `apv_assign` passes its unit testbench (`make gls-routed`), and no other routed block of this release has been simulated. See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesized to 208,071 standard cells and 36,900 flops (`make synth` on 8e0b72f, before every block output was sent from a flop), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
