@@ -101,6 +101,7 @@ module apv_tracks_batch
   link_perf_t                          perf_r;
   link_perf_t                          perf_nxt;
   logic                                perf_valid_r;
+  link_perf_t                          perf_sent_r;
   logic       [           COUNT_W-1:0] reported;
   logic       [             EVT_W-1:0] detect_field;
   logic       [             EVT_W-1:0] link_field;
@@ -202,8 +203,7 @@ module apv_tracks_batch
     end
   end
 
-  // Time the phases of the running linking. The figures hold in the cycle of the EOB push, so
-  // that the flop that sends them a cycle later still carries the time up to that push.
+  // Time the phases of the running linking
   always_comb begin
     perf_nxt = perf_r;
     if (i_idle) begin
@@ -212,7 +212,7 @@ module apv_tracks_batch
         perf_nxt.cycles = 32'd1;
         perf_nxt.tracks = i_live_tracks;
       end
-    end else if (i_link_timed && !i_eob_push) begin
+    end else if (i_link_timed) begin
       perf_nxt.cycles = saturating_increment(perf_r.cycles);
       if (i_time_search) begin
         perf_nxt.search = saturating_increment(perf_r.search);
@@ -267,6 +267,7 @@ module apv_tracks_batch
       stat_r <= '0;
       perf_r <= '0;
       perf_valid_r <= 1'b0;
+      perf_sent_r <= '0;
     end else begin
       link_drops_r <= link_drops_nxt;
       link_pending_r <= link_pending_nxt;
@@ -274,6 +275,11 @@ module apv_tracks_batch
       stat_r <= stat_nxt;
       perf_r <= perf_nxt;
       perf_valid_r <= i_eob_push;
+
+      // Capture the figures at the EOB push, so that the push stays off the counters' path
+      if (i_eob_push) begin
+        perf_sent_r <= perf_r;
+      end
 
       // Count the records of the batch
       if (i_idle) begin
@@ -293,7 +299,7 @@ module apv_tracks_batch
   // Outputs
   assign o_stat = stat_r;
   assign o_perf_valid = perf_valid_r;
-  assign o_perf = perf_r;
+  assign o_perf = perf_sent_r;
   assign o_eob = batch_record(
       {
         i_lost, i_stop, i_skipped, i_late
