@@ -13,7 +13,7 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` on 9cc1975 misses 480 MHz at the slow corner by -11.1 ps (two endpoints, -20.0 ps in all), before placement and wires. Both paths run inside ``apv_tracks`` from the frame register of its sequencer (``next_k_r``) through two chains of AND gates, the carry chains of the linking figure counters, into the register that now sends the linking figures to ``apv_regs``. The same path had +151.6 ps on 8e0b72f, before the block outputs were registered. The layout flow's own synthesis of ``apv_tracks`` (7f74a32, the same RTL) has +53.4 ps on every path after global route, so the miss is one of the full-size synthesis script. The path is to be shortened in the RTL, for example by registering the counter's increment condition, and has not been yet. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +119.3 ps before placement and wires. A first run on 9cc1975 missed by -11.1 ps, because the registered linking figures held their counters in the cycle of the EOB push and so put the push on the counters' carry chains. The figures are now captured at the push instead. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 

@@ -67,9 +67,9 @@ make lint test elab mutants coverage formal
 | Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | missed: 407,675 cycles in the first linking of the run (8,159 one-point tracks), which still ends before its deadline; 181,228 to 183,582 with 8,172 to 8,192 live tracks | `measure-linktime` |
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | missed: -11.1 ps worst slack (2 endpoints, -20.0 ps in all) with the PDK's macro libraries, before placement, on a counting path of the linking figures in `apv_tracks`; +151.6 ps before the block outputs were registered (8e0b72f) | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | +119.3 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` (+123.3 ps setup, -7.8 ps hold after global route) and `apv_detect` (+218.6 ps, +11.2 ps) stopped in detailed route; `apv_tracks` +53.4 ps setup and +20.9 ps hold after global route, not routed; the search lane, `apv_search` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 209,057 standard cells and 37,144 flops (`make synth` on 9cc1975, whose RTL is the current one), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 209,261 standard cells and 37,286 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
