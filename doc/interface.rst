@@ -63,11 +63,13 @@ of a line
 ``tuser`` while the previous    The start of frame is ignored, with its frame, when the beats of the
 frame's last row is still       previous frame's last row still to be evaluated outnumber the beats
 being evaluated                 of one line of the new frame. This needs a narrower frame after
-                                too little blanking.
+                                too little blanking. Its beats are discarded unchecked, and only
+                                the start of frame counts an error.
 ``tuser`` while the peak FIFO   The start of frame is ignored, with its frame, while the peak FIFO
 is congested                    holds more than 648 entries (Arua-PTV processing, Peak FIFO and
                                 cap). Peaks stop entering at 640, so this needs broken frames in
-                                quick succession.
+                                quick succession. Its beats are discarded unchecked, and only the
+                                start of frame counts an error.
 ==============================  ====================================================================
 
 A line broken by ``tlast`` or by a missing ``tlast`` ends its frame, so the beats after it up to the next start of frame are beats outside a frame, and the first of them counts one more error.
@@ -142,7 +144,7 @@ Every detected particle leaves exactly once, as TRK, as NEW, or in a drop count,
 Registers
 ---------
 
-Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A write takes effect in the cycle in which both its address and its data have been accepted, and ``BVALID`` rises in the next cycle. A read accepted in that same cycle returns the value before the write, and a read accepted in any later cycle returns the written value. A counter read in the same cycle as its event returns the count before the event.
+Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A write takes effect in the cycle in which both its address and its data have been accepted, and ``BVALID`` rises in the next cycle. A read accepted in that same cycle returns the value before the write, and a read accepted in any later cycle returns the written value. A counter read in the same cycle as its event returns the count before the event. Bits outside the listed fields read as zero, and writes to them are ignored.
 
 =======  ================  ======  ===============================================
 Offset   Name              Access  Contents
@@ -150,7 +152,8 @@ Offset   Name              Access  Contents
 0x00     ``ID``            RO      0x41505610: 31:8 "APV", 7:4 major and 3:0 minor
                                    version (1.0)
 0x04     ``CTRL``          RW      bit 0 run (reset 0)
-0x08     ``GEOM0``         RW      10:0 width (1280), 26:16 height (1024)
+0x08     ``GEOM0``         RW      10:0 width (1280, or MAX_WIDTH if smaller),
+                                   26:16 height (1024, or MAX_HEIGHT if smaller)
 0x0C     ``GEOM1``         RW      9:0 black level (64)
 0x10     ``DETECT0``       RW      0 ref (1 means 16 cells, 0 means 8; reset 1),
                                    5:4 guard (2), 25:16 min_amp (24)
@@ -164,7 +167,8 @@ Offset   Name              Access  Contents
 0x24     ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS`` (reset 0)
 0x28     ``STAT_CLEAR``    WO      Writing 1 to bit 0 clears the STAT counters
                                    and the LINK figures, reads as zero
-0x40     ``STAT_FRAMES``   RO      Frames processed
+0x40     ``STAT_FRAMES``   RO      Frames processed, each counted when its first
+                                   line is complete, as it takes its number
 0x44     ``STAT_PEAKS``    RO      Peaks detected, stored or dropped
 0x48     ``STAT_TRACKS``   RO      Live tracks now
 0x4C     ``STAT_BORN``     RO      One-point tracks started (NEW records)

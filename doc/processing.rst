@@ -114,7 +114,7 @@ Keys and ranks
   A key is 22 bits: bit 21 is set for a one-point track, bit 20 is set for an established candidate with no frame-(k+2) match, and bits 19:0 hold a squared distance (the miss distance, or for a no-match key the distance from q1). The ranked list of a track orders its candidates by (key, index), and rank 0 is the first. Every key of an established track is below every key of a one-point track, so a one-point track never takes a particle from an established track.
 
 Claim rounds
-  Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims. Inside each round every established track is searched before any one-point track, which matters only when the linking is cut at its deadline.
+  Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``, where tracks compare by their slot. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims. Inside each round every established track is searched before any one-point track, which matters only when the linking is cut at its deadline.
 
 Search lanes
   Two search lanes run the searches of a round side by side. Each lane holds up to ``SEARCH_CONTEXTS`` (7) jobs in flight, one per context, and a build can set fewer with the ``CONTEXTS`` parameter of ``apv_search``. A job takes the lowest free context of a lane, and a new job goes to the other lane than the last one unless that lane has no free context. A context keeps its walk state and a list of up to 8 near particles sorted by (dist2, index). An established track uses the first ``max_cand`` places of the list and a one-point track all 8. Each entry holds the squared distance, the particle index and the particle's offset from the walk centre, and a context keeps a matched flag for each entry. Once the list is complete, the first 4 places are reused for the result. The best continuation miss of a candidate replaces its distance, and a one-point track moves each near particle that it confirms to the next of these places. Contexts and lists are held in flops. The number of contexts sets only how fast the searches run, never a claim, so the records do not depend on it.
@@ -125,7 +125,7 @@ Coast and end
   Every frame-(k+1) particle that no track holds will need a free slot in the update pass, and a measured particle outranks a prediction. Let U be the number of frame-(k+1) particles held by no track after round 3, F the number of free slots before the pass (``MAX_TRACKS`` minus the live tracks), and E the number of tracks that end by the rule above. When ``U > F + E``, the first ``U - F - E`` tracks in slot order that would coast end instead, with END reason lost, as above.
 
 Update
-  In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, one-point flag clear, and it emits TRK. A particle that no track holds starts a one-point track in a free slot, with ``p = c``, ``v = 0``, age 0 and gap 0, and it emits NEW with frame k+1 and age 0. If no slot is free the particle is a link drop of frame k+1, counted as a table drop. The coast and end pass leaves enough free slots whenever ``MAX_TRACKS`` is at least ``MAX_PARTICLES``.
+  In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, one-point flag clear, and it emits TRK with the updated position and age, the age after the increment. A particle that no track holds starts a one-point track in a free slot, with ``p = c``, ``v = 0``, age 0 and gap 0, and it emits NEW with frame k+1 and age 0. If no slot is free the particle is a link drop of frame k+1, counted as a table drop. The coast and end pass leaves enough free slots whenever ``MAX_TRACKS`` is at least ``MAX_PARTICLES``.
 
 First frame of a run
   The first frame f0 of a run has no linking before it. As soon as f0 closes, an update pass over frame f0 runs alone: every particle of f0 starts a one-point track and emits NEW with frame f0, in walk order, and the batch closes with an EOB record for frame f0. Linking f0 starts after that pass, once frame f0+2 has closed, and its tracks are these one-point tracks.
@@ -146,7 +146,7 @@ Records wait for the host in an output FIFO of 32 records, held in two register 
 
 The late bit of an EOB is set when the deadline stopped phase 1, when the linking started after frame k+3 had closed, or when a reopened slot cut or gave up the linking. A deadline that falls in phase 2 or 3 does not set it. Phase 1 includes the cycle in which round 3 finishes, so a deadline in that cycle sets the late bit although every search has finished, and the batch then has no late END record.
 
-The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 for both, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
+The counts that a skipped linking reports (stored particles and detection drops of frame k+1) are kept in a history of the last 32 closed frames. If linking falls so far behind that a frame's counts have left the history before its batch, that batch reports 0 stored particles, 0 detection drops and 0 link drops, its EOB has the counts-lost bit set, ``STAT_ACCT_LOST`` rises by one and the accounting-lost interrupt is raised. The accounting rule then does not hold for that frame, and the host is told so.
 
 The end of a run is kept with the counts of its last frame, so it is found while that frame is in the history. The first four run ends that wait for their stop linkings are also kept by frame number and are found however far linking falls behind. A run end that arrives while four others wait, and whose last frame leaves the history before linking reaches it, is lost. That run then has no stop batch and no END stop records, and the first frame of the next run gets no first-frame pass but is reported by a skipped linking, like the frames before it.
 

@@ -94,7 +94,7 @@ Case                              Frames  Flow (pixels a frame)        Density  
 ``link_time_rotating_max_radii``  8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
 ================================  ======  ===========================  =======  ============  ==========  =========
 
-Density is in particles per pixel and diameter in pixels. Noise means shot and read noise.
+Density is in particles per pixel and diameter in pixels. Noise means shot and read noise. The vortex of ``link_correct_vortex_10`` and ``link_correct_vortex_20`` is centred on the frame and has a core radius of 128 pixels, and the link correctness figure depends on both.
 
 Fit precision
 -------------
