@@ -113,7 +113,6 @@ module apv_detect
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(in_valid_r),
-      .i_row_first(in_beat_r.cells.row_first),
       .i_beat(in_beat_r.cells.beat),
       .i_colsum(in_colsum_r),
       .i_ref16(ctx_r[in_beat_r.slot].detect.ref16),

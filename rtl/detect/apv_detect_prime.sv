@@ -9,7 +9,6 @@ module apv_detect_prime
 
     // Beats as they enter detection
     input logic                            i_valid,
-    input logic                            i_row_first,
     input logic [BEAT_W-1:0]               i_beat,
     input logic [ LANES-1:0][COLSUM_W-1:0] i_colsum,
     input logic                            i_ref16,
@@ -21,116 +20,128 @@ module apv_detect_prime
     input  logic                i_take
 );
 
-  localparam int unsigned PRIME_CELLS = 16;
-  localparam int unsigned PRIME_BEATS = PRIME_CELLS / LANES;
-  localparam int unsigned GROUP_W = COLSUM_W + 2;
+  localparam int unsigned PRIME_BEATS = 4;
+  localparam int unsigned PRIME_INDEX_W = $clog2(PRIME_BEATS);
+  localparam int unsigned BEAT_SUM_W = COLSUM_W + 2;
 
   logic [PRIME_BEATS-1:0][LANES-1:0][COLSUM_W-1:0] cells_r;
-  logic [SUM_W-1:0] acc_r;
-  logic [SUM_W-1:0] acc_nxt;
-  logic [SUM_W-1:0] beat_sum;
+  logic [PRIME_BEATS-1:0][COLSUM_W-1:0] beat_mean_r;
+  logic [BEAT_SUM_W-1:0] beat_sum;
   logic in_block;
   logic block_end;
 
-  logic mean_valid_r;
-  logic mean_ref16_r;
-  logic [COLSUM_W-1:0] mean_r;
+  logic means_valid_r;
+  logic means_ref16_r;
+  logic [COLSUM_W-1:0] low_pair_mean;
+  logic [COLSUM_W-1:0] high_pair_mean;
+  logic low_pair_index;
+  logic high_pair_index;
+  logic [COLSUM_W-1:0] darkest_mean;
+  logic [PRIME_INDEX_W-1:0] darkest_index;
+
+  logic min_valid_r;
+  logic [COLSUM_W-1:0] min_mean_r;
+  logic [PRIME_INDEX_W-1:0] min_index_r;
+
   logic dist_valid_r;
-  logic dist_ref16_r;
-  logic [PRIME_CELLS-1:0][COLSUM_W-1:0] dist_r;
-  logic group_valid_r;
-  logic group_ref16_r;
-  logic [LANES-1:0][GROUP_W-1:0] group_r;
-  logic [SUM_W-1:0] group_total;
+  logic [COLSUM_W-1:0] dist_mean_r;
+  logic [LANES-1:0][COLSUM_W-1:0] dist_r;
+  logic [BEAT_SUM_W-1:0] dist_total;
+
   logic ready_r;
   logic [COLSUM_W-1:0] prime_mean_r;
   logic [COLSUM_W-1:0] prime_dev_r;
-  logic [COLSUM_W-1:0] group_mean_r;
 
   // Sum the four cells of an incoming beat
   always_comb begin
     beat_sum = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      beat_sum = beat_sum + SUM_W'(i_colsum[lane]);
+      beat_sum = beat_sum + BEAT_SUM_W'(i_colsum[lane]);
     end
   end
 
   assign in_block  = i_valid && (i_beat < BEAT_W'(i_ref16 ? 4 : 2));
   assign block_end = i_valid && (i_beat == BEAT_W'(i_ref16 ? 3 : 1));
-  assign acc_nxt   = (i_row_first ? '0 : acc_r) + beat_sum;
 
-  // Collect the prime block cells
+  // Keep the cells and the mean of each beat of the prime block
   always_ff @(posedge i_clk) begin
     if (in_block) begin
-      acc_r <= acc_nxt;
-      cells_r[i_beat[1:0]] <= i_colsum;
+      cells_r[i_beat[PRIME_INDEX_W-1:0]]     <= i_colsum;
+      beat_mean_r[i_beat[PRIME_INDEX_W-1:0]] <= COLSUM_W'(beat_sum >> 2);
     end
   end
 
-  // Take the block mean once the block is complete
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mean_valid_r <= 1'b0;
+      means_valid_r <= 1'b0;
     end else begin
-      mean_valid_r <= block_end;
+      means_valid_r <= block_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mean_ref16_r <= i_ref16;
-    mean_r       <= window_mean(acc_nxt, i_ref16);
+    if (block_end) begin
+      means_ref16_r <= i_ref16;
+    end
   end
 
-  // Take absolute deviations from the block mean
+  // Pick the darkest beat, the lowest one on a tie. An 8-cell block has two beats, so the
+  // upper pair of means is left out.
+  always_comb begin
+    low_pair_index  = beat_mean_r[1] < beat_mean_r[0];
+    low_pair_mean   = low_pair_index ? beat_mean_r[1] : beat_mean_r[0];
+    high_pair_index = beat_mean_r[3] < beat_mean_r[2];
+    high_pair_mean  = high_pair_index ? beat_mean_r[3] : beat_mean_r[2];
+    if (means_ref16_r && (high_pair_mean < low_pair_mean)) begin
+      darkest_mean  = high_pair_mean;
+      darkest_index = {1'b1, high_pair_index};
+    end else begin
+      darkest_mean  = low_pair_mean;
+      darkest_index = {1'b0, low_pair_index};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      min_valid_r <= 1'b0;
+    end else begin
+      min_valid_r <= means_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (means_valid_r) begin
+      min_mean_r  <= darkest_mean;
+      min_index_r <= darkest_index;
+    end
+  end
+
+  // Take the absolute deviations of the darkest beat's cells
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dist_valid_r <= 1'b0;
     end else begin
-      dist_valid_r <= mean_valid_r;
+      dist_valid_r <= min_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dist_ref16_r <= mean_ref16_r;
-    for (int position = 0; position < PRIME_CELLS; position++) begin
-      if (position >= 8 && !mean_ref16_r) begin
-        dist_r[position] <= '0;
-      end else if (cells_r[position/LANES][position%LANES] > mean_r) begin
-        dist_r[position] <= cells_r[position/LANES][position%LANES] - mean_r;
-      end else begin
-        dist_r[position] <= mean_r - cells_r[position/LANES][position%LANES];
+    if (min_valid_r) begin
+      dist_mean_r <= min_mean_r;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (cells_r[min_index_r][lane] > min_mean_r) begin
+          dist_r[lane] <= cells_r[min_index_r][lane] - min_mean_r;
+        end else begin
+          dist_r[lane] <= min_mean_r - cells_r[min_index_r][lane];
+        end
       end
     end
   end
 
-  // Hold the block mean for the stage that publishes it, two cycles on
-  always_ff @(posedge i_clk) begin
-    if (mean_valid_r) begin
-      group_mean_r <= mean_r;
-    end
-  end
-
-  // Add deviations in groups of four
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_valid_r <= 1'b0;
-    end else begin
-      group_valid_r <= dist_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    group_ref16_r <= dist_ref16_r;
-    for (int quad = 0; quad < LANES; quad++) begin
-      group_r[quad] <= GROUP_W'(dist_r[4*quad]) + GROUP_W'(dist_r[4*quad+1])
-          + GROUP_W'(dist_r[4*quad+2]) + GROUP_W'(dist_r[4*quad+3]);
-    end
-  end
-
   always_comb begin
-    group_total = '0;
-    for (int quad = 0; quad < LANES; quad++) begin
-      group_total = group_total + SUM_W'(group_r[quad]);
+    dist_total = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      dist_total = dist_total + BEAT_SUM_W'(dist_r[lane]);
     end
   end
 
@@ -138,7 +149,7 @@ module apv_detect_prime
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
-    end else if (group_valid_r) begin
+    end else if (dist_valid_r) begin
       ready_r <= 1'b1;
     end else if (i_take) begin
       ready_r <= 1'b0;
@@ -146,9 +157,9 @@ module apv_detect_prime
   end
 
   always_ff @(posedge i_clk) begin
-    if (group_valid_r) begin
-      prime_mean_r <= group_mean_r;
-      prime_dev_r  <= window_mean(group_total, group_ref16_r);
+    if (dist_valid_r) begin
+      prime_mean_r <= dist_mean_r;
+      prime_dev_r  <= COLSUM_W'(dist_total >> 2);
     end
   end
 
@@ -159,12 +170,30 @@ module apv_detect_prime
 `ifndef SYNTHESIS
   // A new prime block must never land on one not yet taken
   a_prime_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_valid_r |-> !ready_r || i_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dist_valid_r |-> !ready_r || i_take)
   else $error("apv_detect_prime prime block overrun");
 
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ready_r)
   else $error("apv_detect_prime take without prime");
+
+  // The prime mean is the smallest beat mean of the block, and no beat before it ties
+  a_darkest_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      min_valid_r |-> (min_mean_r <= beat_mean_r[0]) && (min_mean_r <= beat_mean_r[1])
+                   && (!means_ref16_r || ((min_mean_r <= beat_mean_r[2])
+                                       && (min_mean_r <= beat_mean_r[3])))
+                   && (means_ref16_r || !min_index_r[1])
+                   && ((min_index_r == '0) || (beat_mean_r[0] > min_mean_r))
+                   && ((min_index_r <= 2'd1) || (beat_mean_r[1] > min_mean_r))
+                   && ((min_index_r <= 2'd2) || (beat_mean_r[2] > min_mean_r)))
+  else $error("apv_detect_prime prime mean is not the first darkest beat");
+
+  // The block stays in place until its deviations are taken
+  a_block_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      means_valid_r || min_valid_r |-> !in_block)
+  else $error("apv_detect_prime prime block overwritten before its deviations");
 `endif
 
 endmodule
