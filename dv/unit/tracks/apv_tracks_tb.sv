@@ -248,6 +248,7 @@ module apv_tracks_tb
   int          reset_at;
   int          stop_mode;
   int          stall_frames;
+  bit          stall_from_halt;
   int          age_mode;
   int          cycle_limit;
   int          gap_low;
@@ -373,8 +374,13 @@ module apv_tracks_tb
     return (ax - bx) * (ax - bx) + (ay - by) * (ay - by);
   endfunction
 
-  // Draw at most 44 random frames whatever NF is, so that every seed keeps its scene
-  localparam int RANDOM_FRAMES = (NF < 44) ? NF : 44;
+  // Draw 44 random frames, or every frame of a longer run, so that every seed keeps its scene
+  // whatever NF is. The age run has a scene of its own.
+  function automatic int random_frames();
+    int n;
+    n = (age_mode == 0 && nframes > 44) ? nframes : 44;
+    return (n > NF) ? NF : n;
+  endfunction
 
   // Keep six particles still for the whole run, so that their tracks reach the largest age, and
   // hide the first one every third frame from frame 4098 on, so that its track coasts at that age
@@ -414,7 +420,7 @@ module apv_tracks_tb
       tvy[i] = rand_range(-64, 64);
       alive[i] = 1;
     end
-    for (int f = 0; f < RANDOM_FRAMES; f++) begin
+    for (int f = 0; f < random_frames(); f++) begin
       n = 0;
       for (int i = 0; i < total && n < MAXP - 4; i++) begin
         if (alive[i] == 0 && chance(10)) begin
@@ -1783,11 +1789,22 @@ module apv_tracks_tb
       if (stall_frames > 0 && stall_left < 0 && got_batches >= 2) begin
         stall_left  = stall_frames;
         stall_until = closed_frames + stall_frames;
-        $display("host stall from cycle %0d until frame %0d closes", cycle, stall_until - 1);
+        if (stall_from_halt) begin
+          $display("host stall from cycle %0d until %0d frames close with no EOB pushed", cycle,
+                   stall_frames);
+        end else begin
+          $display("host stall from cycle %0d until frame %0d closes", cycle, stall_until - 1);
+        end
+      end
+
+      // Count the stall again from every EOB that enters the output FIFO, so that linking is
+      // held for the whole stall however many linkings it takes to fill the FIFO
+      if (stall_from_halt && stall_left > 0 && stat.batch_done) begin
+        stall_until = closed_frames + stall_frames;
       end
       if (stall_left > 0 && (closed_frames >= stall_until || closed_frames >= nframes)) begin
         stall_left = 0;
-        $display("host stall ends at cycle %0d", cycle);
+        $display("host stall ends at cycle %0d after frame %0d closed", cycle, closed_frames - 1);
       end
       rec_tready <= (stall_left <= 0) && chance(host_ready_pct);
 
@@ -1915,6 +1932,7 @@ module apv_tracks_tb
     if ($value$plusargs("debug_k=%d", debug_k));
     if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
     if (!$value$plusargs("stall=%d", stall_frames)) stall_frames = 0;
+    stall_from_halt = $test$plusargs("stall_from_halt");
     if ($value$plusargs("giveup=%d", giveup_mode));
     if (!$value$plusargs("age=%d", age_mode)) age_mode = 0;
     if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = CYCLE_LIMIT;

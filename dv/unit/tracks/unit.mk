@@ -26,10 +26,10 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 
 # Each run is mode:seed. Modes: normal, full (more particles than track slots), gap (gap 1 to 3
 # near a full table), deadline (late cuts), reset, stop, restart, stoplate, restartlate, stall
-# (skipped linkings), lost (a stall long enough to lose frame counts), giveup (linkings whose
-# frame k+1 is reopened before their update pass), stopstall (skipped first frames of a run),
-# stoplost (a stall across a stop that loses frame counts), age (still particles tracked past
-# the largest age), storewait (a long stall with store answers held back), idlelag, idlestall
+# (skipped linkings), lost (a stall that holds linking long enough to lose frame counts), giveup
+# (linkings whose frame k+1 is reopened before their update pass), stopstall (skipped first frames
+# of a run), stoplost (a stall across a stop that loses frame counts), age (still particles tracked
+# past the largest age), storewait (a long stall with store answers held back), idlelag, idlestall
 # and idlegiveup (the deadline, stall and giveup runs with a search idle that rises two cycles
 # after the last job has finished), and cleareob and readeob (STAT_CLEAR written to a register
 # block on the outputs in the cycle after every EOB push, or LINK_CYCLES read from it in the
@@ -39,7 +39,7 @@ TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
 	reset:21 reset:22 reset:23 stop:31 stop:32 stop:33 restart:34 restart:35 \
 	stoplate:41 stoplate:42 stoplate:43 restartlate:44 restartlate:45 restartlate:46 \
-	stall:51 stall:52 stall:54 stall:55 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
+	stall:51 stall:52 stall:54 stall:55 lost:61 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
 	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64 \
 	idlelag:11 idlelag:12 idlestall:51 idlestall:52 idlegiveup:71 idlegiveup:72 \
 	cleareob:1 cleareob:2 readeob:1 readeob:2
@@ -71,7 +71,7 @@ unit-tracks-small:
 	    stoplate) args="+deadline=1 +stop=1" ;; \
 	    restartlate) args="+deadline=1 +stop=2" ;; \
 	    stall) args="+deadline=1 +stall=12" ;; \
-	    lost) args="+deadline=1 +stall=38 +frames=44 +period=150" ;; \
+	    lost) args="+deadline=1 +stall=38 +stall_from_halt +frames=90 +period=150" ;; \
 	    giveup) args="+deadline=1 +giveup=1" ;; \
 	    stopstall) args="+deadline=1 +stop=1 +stall=12" ;; \
 	    stoplost) args="+deadline=1 +stop=1 +stall=38 +frames=44 +period=150" ;; \
