@@ -60,127 +60,128 @@ module apv_tracks
 );
 
   // Live track count, and its copy for the register block
-  logic        [COUNT_W-1:0] live_tracks;
-  logic        [COUNT_W-1:0] live_tracks_r;
+  logic         [COUNT_W-1:0] live_tracks;
+  logic         [COUNT_W-1:0] live_tracks_r;
 
   // Sequencer
-  phase_e                    phase;
-  logic        [FRAME_W-1:0] frame;
-  logic                      mark;
-  logic        [ SLOT_W-1:0] walk_slot;
-  logic        [  DIM_W-1:0] width;
-  logic        [  DIM_W-1:0] height;
-  logic        [  GAP_W-1:0] gap_limit;
-  logic                      claim_begin;
-  logic                      claim_start;
-  logic        [ROUND_W-1:0] claim_round;
-  logic                      claim_halt;
-  logic                      claim_abort;
-  logic                      claim_stopping_nxt;
-  logic                      claim_busy;
-  logic                      sweep_start;
-  sweep_mode_e               sweep_mode;
-  logic                      sweep_claims;
-  logic                      sweep_late;
-  logic        [COUNT_W-1:0] unheld;
-  logic        [COUNT_W-1:0] free;
-  logic                      sweep_busy;
-  logic                      walk_start;
-  logic                      walk_stop;
-  logic                      update_claims;
-  logic                      walk_busy;
-  logic                      update_busy;
-  logic                      eob_push;
-  logic                      drops_counted;
-  logic                      stop_linked;
+  phase_e                     phase;
+  logic         [FRAME_W-1:0] frame;
+  logic                       mark;
+  logic         [ SLOT_W-1:0] walk_slot;
+  logic         [  DIM_W-1:0] width;
+  logic         [  DIM_W-1:0] height;
+  logic         [  GAP_W-1:0] gap_limit;
+  logic                       claim_begin;
+  logic                       claim_start;
+  logic         [ROUND_W-1:0] claim_round;
+  logic                       claim_halt;
+  logic                       claim_abort;
+  logic                       claim_stopping_nxt;
+  logic                       claim_busy;
+  logic                       sweep_start;
+  sweep_mode_e                sweep_mode;
+  logic                       sweep_claims;
+  logic                       sweep_late;
+  logic         [COUNT_W-1:0] unheld;
+  logic         [COUNT_W-1:0] free;
+  logic                       sweep_busy;
+  logic                       walk_start;
+  logic                       walk_stop;
+  logic                       update_claims;
+  logic                       walk_busy;
+  logic                       update_busy;
+  logic                       eob_push;
+  logic                       drops_counted;
+  logic                       stop_linked;
 
   // Batch unit
-  logic                      close_seen;
-  logic        [ SLOT_W-1:0] close_slot;
-  logic        [FRAME_W-1:0] frame_k;
-  logic        [FRAME_W-1:0] distance;
-  logic                      known_k;
-  logic                      known_k1;
-  logic                      last_k;
-  logic                      last_k1;
-  logic        [COUNT_W-1:0] history_count_k;
-  logic        [   DROP_W:0] history_drops_k;
-  logic        [COUNT_W-1:0] history_count_k1;
-  logic        [   DROP_W:0] history_drops_k1;
-  logic                      link_idle;
-  logic                      link_start;
-  logic                      link_timed;
-  logic                      time_search;
-  logic                      time_coast;
-  logic                      time_update;
-  logic                      account;
-  logic                      batch_late;
-  logic                      batch_skipped;
-  logic                      batch_lost;
-  logic                      batch_stop;
-  logic        [COUNT_W-1:0] batch_count;
-  logic        [   DROP_W:0] detect_drops;
-  rec_t                      eob_record;
+  logic                       close_seen;
+  logic         [ SLOT_W-1:0] close_slot;
+  logic         [FRAME_W-1:0] frame_k;
+  logic         [FRAME_W-1:0] distance;
+  logic                       known_k;
+  logic                       known_k1;
+  logic                       last_k;
+  logic                       last_k1;
+  logic         [COUNT_W-1:0] history_count_k;
+  logic         [   DROP_W:0] history_drops_k;
+  logic         [COUNT_W-1:0] history_count_k1;
+  logic         [   DROP_W:0] history_drops_k1;
+  run_end_cfg_t               end_cfg_k;
+  logic                       link_idle;
+  logic                       link_start;
+  logic                       link_timed;
+  logic                       time_search;
+  logic                       time_coast;
+  logic                       time_update;
+  logic                       account;
+  logic                       batch_late;
+  logic                       batch_skipped;
+  logic                       batch_lost;
+  logic                       batch_stop;
+  logic         [COUNT_W-1:0] batch_count;
+  logic         [   DROP_W:0] detect_drops;
+  rec_t                       eob_record;
 
   // Track table
-  logic                      tab_valid;
-  table_req_t                tab_req;
-  track_t                    tab_rdata;
-  logic                      alloc_ok;
-  logic        [  TRK_W-1:0] alloc_slot;
-  logic        [  GEN_W-1:0] alloc_gen;
-  logic                      table_full;
-  logic        [COUNT_W-1:0] hwm;
-  logic        [COUNT_W-1:0] one_point_r;
-  logic        [COUNT_W-1:0] limit_established;
-  logic        [COUNT_W-1:0] limit_one_point;
+  logic                       tab_valid;
+  table_req_t                 tab_req;
+  track_t                     tab_rdata;
+  logic                       alloc_ok;
+  logic         [  TRK_W-1:0] alloc_slot;
+  logic         [  GEN_W-1:0] alloc_gen;
+  logic                       table_full;
+  logic         [COUNT_W-1:0] hwm;
+  logic         [COUNT_W-1:0] one_point_r;
+  logic         [COUNT_W-1:0] limit_established;
+  logic         [COUNT_W-1:0] limit_one_point;
 
   // Engine ports
-  logic                      claim_tab_valid;
-  logic        [  TRK_W-1:0] claim_tab_slot;
-  logic                      claim_lookup_valid;
-  lookup_req_t               claim_lookup;
-  logic                      sweep_tab_valid;
-  table_req_t                sweep_tab_req;
-  logic                      sweep_lookup_valid;
-  lookup_req_t               sweep_lookup;
-  logic                      sweep_rec_push;
-  rec_t                      sweep_record;
-  logic                      end_lost;
-  logic                      end_late;
-  logic                      end_stop;
-  logic                      end_one_point;
-  logic                      update_tab_valid;
-  table_req_t                update_tab_req;
-  logic                      update_lookup_valid;
-  lookup_req_t               update_lookup;
-  logic                      update_rec_push;
-  rec_t                      update_record;
-  logic                      trk_event;
-  logic                      born_event;
-  logic                      drop_table_event;
-  logic                      promoted_event;
+  logic                       claim_tab_valid;
+  logic         [  TRK_W-1:0] claim_tab_slot;
+  logic                       claim_lookup_valid;
+  lookup_req_t                claim_lookup;
+  logic                       sweep_tab_valid;
+  table_req_t                 sweep_tab_req;
+  logic                       sweep_lookup_valid;
+  lookup_req_t                sweep_lookup;
+  logic                       sweep_rec_push;
+  rec_t                       sweep_record;
+  logic                       end_lost;
+  logic                       end_late;
+  logic                       end_stop;
+  logic                       end_one_point;
+  logic                       update_tab_valid;
+  table_req_t                 update_tab_req;
+  logic                       update_lookup_valid;
+  lookup_req_t                update_lookup;
+  logic                       update_rec_push;
+  rec_t                       update_record;
+  logic                       trk_event;
+  logic                       born_event;
+  logic                       drop_table_event;
+  logic                       promoted_event;
 
   // Walk path
-  logic                      part_valid;
-  logic                      part_pop;
-  particle_t                 part;
+  logic                       part_valid;
+  logic                       part_pop;
+  particle_t                  part;
 
   // Output
-  logic                      out_push;
-  rec_t                      out_record;
-  logic                      out_room;
+  logic                       out_push;
+  rec_t                       out_record;
+  logic                       out_room;
 
   // Look-up output stage
-  logic                      lookup_valid;
-  lookup_req_t               lookup;
-  logic                      lookup_room;
-  logic                      lookup_valid_r;
-  lookup_req_t               lookup_r;
+  logic                       lookup_valid;
+  lookup_req_t                lookup;
+  logic                       lookup_room;
+  logic                       lookup_valid_r;
+  lookup_req_t                lookup_r;
 
-  logic                      in_claim;
-  logic                      in_sweep;
-  logic                      in_walk;
+  logic                       in_claim;
+  logic                       in_sweep;
+  logic                       in_walk;
 
   assign in_claim = phase == PHASE_CLAIM;
   assign in_sweep = phase == PHASE_SWEEP;
@@ -206,6 +207,7 @@ module apv_tracks
       .i_drops_k           (history_drops_k),
       .i_count_k1          (history_count_k1),
       .i_drops_k1          (history_drops_k1),
+      .i_end_cfg_k         (end_cfg_k),
       .o_ctx               (o_ctx),
       .o_search_abort      (o_search_abort),
       .i_search_idle       (i_search_idle),
@@ -279,6 +281,7 @@ module apv_tracks
       .o_drops_k      (history_drops_k),
       .o_count_k1     (history_count_k1),
       .o_drops_k1     (history_drops_k1),
+      .o_end_cfg_k    (end_cfg_k),
       .i_idle         (link_idle),
       .i_link_start   (link_start),
       .i_link_timed   (link_timed),

@@ -17,16 +17,17 @@ module apv_tracks_batch
     input logic                     i_stop_linked,
 
     // Count history look-up for frames k and k+1
-    input  logic [FRAME_W-1:0] i_frame_k,
-    input  logic [FRAME_W-1:0] i_distance,
-    output logic               o_known_k,
-    output logic               o_known_k1,
-    output logic               o_last_k,
-    output logic               o_last_k1,
-    output logic [COUNT_W-1:0] o_count_k,
-    output logic [   DROP_W:0] o_drops_k,
-    output logic [COUNT_W-1:0] o_count_k1,
-    output logic [   DROP_W:0] o_drops_k1,
+    input  logic         [FRAME_W-1:0] i_frame_k,
+    input  logic         [FRAME_W-1:0] i_distance,
+    output logic                       o_known_k,
+    output logic                       o_known_k1,
+    output logic                       o_last_k,
+    output logic                       o_last_k1,
+    output logic         [COUNT_W-1:0] o_count_k,
+    output logic         [   DROP_W:0] o_drops_k,
+    output logic         [COUNT_W-1:0] o_count_k1,
+    output logic         [   DROP_W:0] o_drops_k1,
+    output run_end_cfg_t               o_end_cfg_k,
 
     // Linking state
     input logic               i_idle,
@@ -65,46 +66,50 @@ module apv_tracks_batch
   localparam int unsigned PENDING_W = COUNT_W + 8;
   localparam int unsigned DETECT_W = DROP_W + 1;
 
-  logic       [           COUNT_W-1:0] history_count_r  [HISTORY];
-  logic       [          DETECT_W-1:0] history_drops_r  [HISTORY];
-  logic       [           HISTORY-1:0] history_valid_r;
-  logic       [           HISTORY-1:0] history_last_r;
-  logic       [         HISTORY_W-1:0] close_entry;
-  logic       [         HISTORY_W-1:0] stop_entry;
-  logic                                run_end_mark;
-  logic                                run_end_push;
-  logic                                run_end_pop;
-  logic                                run_end_head_k;
-  logic                                run_end_head_k1;
-  logic                                run_end_full;
-  logic                                run_end_empty;
-  logic       [           FRAME_W-1:0] run_end_frame;
+  logic         [           COUNT_W-1:0] history_count_r  [HISTORY];
+  logic         [          DETECT_W-1:0] history_drops_r  [HISTORY];
+  logic         [           HISTORY-1:0] history_valid_r;
+  logic         [           HISTORY-1:0] history_last_r;
+  run_end_cfg_t                          history_cfg_r    [HISTORY];
+  run_end_cfg_t                          stop_cfg;
+  run_end_t                              run_end_in;
+  run_end_t                              run_end_head;
+  logic         [         HISTORY_W-1:0] close_entry;
+  logic         [         HISTORY_W-1:0] stop_entry;
+  logic         [            SLOT_W-1:0] stop_slot;
+  logic                                  run_end_mark;
+  logic                                  run_end_push;
+  logic                                  run_end_pop;
+  logic                                  run_end_head_k;
+  logic                                  run_end_head_k1;
+  logic                                  run_end_full;
+  logic                                  run_end_empty;
   /* verilator lint_off UNUSEDSIGNAL */  // The full flag bounds the queue
-  logic       [$clog2(RUN_ENDS+1)-1:0] run_end_count;
+  logic         [$clog2(RUN_ENDS+1)-1:0] run_end_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [           FRAME_W-1:0] frame_k1;
-  logic       [         HISTORY_W-1:0] entry_k;
-  logic       [         HISTORY_W-1:0] entry_k1;
+  logic         [           FRAME_W-1:0] frame_k1;
+  logic         [         HISTORY_W-1:0] entry_k;
+  logic         [         HISTORY_W-1:0] entry_k1;
 
-  logic       [             EVT_W-1:0] trk_count_r;
-  logic       [             EVT_W-1:0] new_count_r;
-  logic       [             EVT_W-1:0] end_count_r;
-  logic       [           COUNT_W-1:0] table_drops_r;
-  logic       [           COUNT_W-1:0] link_drops_r;
-  logic       [           COUNT_W-1:0] link_drops_nxt;
-  logic       [         PENDING_W-1:0] link_pending_r;
-  logic       [         PENDING_W-1:0] link_pending_nxt;
-  logic       [         PENDING_W-1:0] late_pending_r;
-  logic       [         PENDING_W-1:0] late_pending_nxt;
-  stat_evt_t                           stat_r;
-  stat_evt_t                           stat_nxt;
-  link_perf_t                          perf_r;
-  link_perf_t                          perf_nxt;
-  logic                                perf_valid_r;
-  link_perf_t                          perf_sent_r;
-  logic       [           COUNT_W-1:0] reported;
-  logic       [             EVT_W-1:0] detect_field;
-  logic       [             EVT_W-1:0] link_field;
+  logic         [             EVT_W-1:0] trk_count_r;
+  logic         [             EVT_W-1:0] new_count_r;
+  logic         [             EVT_W-1:0] end_count_r;
+  logic         [           COUNT_W-1:0] table_drops_r;
+  logic         [           COUNT_W-1:0] link_drops_r;
+  logic         [           COUNT_W-1:0] link_drops_nxt;
+  logic         [         PENDING_W-1:0] link_pending_r;
+  logic         [         PENDING_W-1:0] link_pending_nxt;
+  logic         [         PENDING_W-1:0] late_pending_r;
+  logic         [         PENDING_W-1:0] late_pending_nxt;
+  stat_evt_t                             stat_r;
+  stat_evt_t                             stat_nxt;
+  link_perf_t                            perf_r;
+  link_perf_t                            perf_nxt;
+  logic                                  perf_valid_r;
+  link_perf_t                            perf_sent_r;
+  logic         [           COUNT_W-1:0] reported;
+  logic         [             EVT_W-1:0] detect_field;
+  logic         [             EVT_W-1:0] link_field;
 
   // Count up, holding at the top
   function automatic logic [31:0] saturating_increment(input logic [31:0] value);
@@ -116,6 +121,7 @@ module apv_tracks_batch
   // current while its frame is fewer than HISTORY frames behind the latest close.
   assign close_entry = i_desc[i_close_slot].frame[HISTORY_W-1:0];
   assign stop_entry  = i_stop_frame[HISTORY_W-1:0];
+  assign stop_slot   = i_stop_frame[SLOT_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,25 +166,39 @@ module apv_tracks_batch
     end
   end
 
+  // Take the geometry and gap of the last frame with its run end. The run end arrives before the
+  // next run's first frame starts, so the frame's slot still holds it.
+  assign stop_cfg.width = i_desc[stop_slot].width;
+  assign stop_cfg.height = i_desc[stop_slot].height;
+  assign stop_cfg.gap = i_desc[stop_slot].link.gap;
+
+  always_ff @(posedge i_clk) begin
+    if (run_end_mark) begin
+      history_cfg_r[stop_entry] <= stop_cfg;
+    end
+  end
+
   // Also queue the first RUN_ENDS run ends by whole frame number, because a stalled linking can
   // fall further behind than the history reaches and must still find the end of its run. A run
   // end that finds the queue full lives in the history alone.
   assign run_end_push = run_end_mark && !run_end_full;
-  assign run_end_head_k = !run_end_empty && (run_end_frame == i_frame_k);
-  assign run_end_head_k1 = !run_end_empty && (run_end_frame == frame_k1);
+  assign run_end_in.frame = i_stop_frame;
+  assign run_end_in.cfg = stop_cfg;
+  assign run_end_head_k = !run_end_empty && (run_end_head.frame == i_frame_k);
+  assign run_end_head_k1 = !run_end_empty && (run_end_head.frame == frame_k1);
   assign run_end_pop = i_stop_linked && run_end_head_k;
 
   apv_fifo #(
-      .WIDTH(FRAME_W),
+      .WIDTH($bits(run_end_t)),
       .DEPTH(RUN_ENDS)
   ) u_run_ends (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (run_end_push),
-      .i_data (i_stop_frame),
+      .i_data (run_end_in),
       .o_full (run_end_full),
       .i_pop  (run_end_pop),
-      .o_data (run_end_frame),
+      .o_data (run_end_head),
       .o_empty(run_end_empty),
       .o_count(run_end_count)
   );
@@ -190,6 +210,7 @@ module apv_tracks_batch
   assign o_drops_k = history_drops_r[entry_k];
   assign o_count_k1 = history_count_r[entry_k1];
   assign o_drops_k1 = history_drops_r[entry_k1];
+  assign o_end_cfg_k = run_end_head_k ? run_end_head.cfg : history_cfg_r[entry_k];
 
   // Every particle that left as neither TRK nor NEW is a link drop
   assign reported = COUNT_W'(trk_count_r) + COUNT_W'(new_count_r);
@@ -316,10 +337,14 @@ module apv_tracks_batch
 `ifndef SYNTHESIS
   // Keep the frame of every entry, to check the look-up
   logic [FRAME_W-1:0] history_frame_r[HISTORY];
+  logic [FRAME_W-1:0] history_cfg_frame_r[HISTORY];
 
   always_ff @(posedge i_clk) begin
     if (i_close_seen) begin
       history_frame_r[close_entry] <= i_desc[i_close_slot].frame;
+    end
+    if (run_end_mark) begin
+      history_cfg_frame_r[stop_entry] <= i_stop_frame;
     end
   end
 
@@ -365,7 +390,8 @@ module apv_tracks_batch
 
   a_run_end_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stop_linked && !run_end_empty |-> run_end_frame - i_frame_k < FRAME_W'(1 << (FRAME_W - 1)))
+      i_stop_linked && !run_end_empty |->
+      run_end_head.frame - i_frame_k < FRAME_W'(1 << (FRAME_W - 1)))
   else $error("apv_tracks_batch run end queue holds a frame already linked");
 
   a_stop_after_close :
@@ -374,6 +400,17 @@ module apv_tracks_batch
       (history_valid_r[stop_entry] && (history_frame_r[stop_entry] == i_stop_frame)) ||
       (i_close_seen && (i_desc[i_close_slot].frame == i_stop_frame)))
   else $error("apv_tracks_batch run end before the close of its last frame");
+
+  a_run_end_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_end_mark |-> (i_desc[stop_slot].state == SLOT_CLOSED) &&
+      (i_desc[stop_slot].frame == i_stop_frame))
+  else $error("apv_tracks_batch run end after the slot of its last frame was reused");
+
+  a_end_cfg_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_last_k && !run_end_head_k |-> history_cfg_frame_r[entry_k] == i_frame_k)
+  else $error("apv_tracks_batch run end geometry taken from another frame");
 `endif
 
 endmodule

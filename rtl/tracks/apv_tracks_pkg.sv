@@ -89,6 +89,19 @@ package apv_tracks_pkg;
 
   typedef logic [REC_W-1:0] rec_t;
 
+  // Geometry and gap of the last frame of a run, kept with its run end because a stop linking
+  // can start after the frame's slot has been reused
+  typedef struct packed {
+    logic [DIM_W-1:0] width;
+    logic [DIM_W-1:0] height;
+    logic [GAP_W-1:0] gap;
+  } run_end_cfg_t;
+
+  typedef struct packed {
+    logic [FRAME_W-1:0] frame;
+    run_end_cfg_t       cfg;
+  } run_end_t;
+
   // Track ID is the generation joined to the 13-bit slot
   function automatic logic [31:0] track_id(input logic [GEN_W-1:0] gen,
                                            input logic [TRK_W-1:0] slot);

@@ -16,18 +16,19 @@ module apv_tracks_seq
     input logic       [SLOT_W-1:0] i_close_slot,
 
     // Count history of the batch unit
-    output logic               o_close_seen,
-    output logic [ SLOT_W-1:0] o_close_slot,
-    output logic [FRAME_W-1:0] o_frame_k,
-    output logic [FRAME_W-1:0] o_distance,
-    input  logic               i_known_k,
-    input  logic               i_known_k1,
-    input  logic               i_last_k,
-    input  logic               i_last_k1,
-    input  logic [COUNT_W-1:0] i_count_k,
-    input  logic [   DROP_W:0] i_drops_k,
-    input  logic [COUNT_W-1:0] i_count_k1,
-    input  logic [   DROP_W:0] i_drops_k1,
+    output logic                       o_close_seen,
+    output logic         [ SLOT_W-1:0] o_close_slot,
+    output logic         [FRAME_W-1:0] o_frame_k,
+    output logic         [FRAME_W-1:0] o_distance,
+    input  logic                       i_known_k,
+    input  logic                       i_known_k1,
+    input  logic                       i_last_k,
+    input  logic                       i_last_k1,
+    input  logic         [COUNT_W-1:0] i_count_k,
+    input  logic         [   DROP_W:0] i_drops_k,
+    input  logic         [COUNT_W-1:0] i_count_k1,
+    input  logic         [   DROP_W:0] i_drops_k1,
+    input  run_end_cfg_t               i_end_cfg_k,
 
     // Linking context, search and claim table control
     output link_ctx_t               o_ctx,
@@ -192,7 +193,6 @@ module apv_tracks_seq
   logic                       intact_k;
   logic                       intact;
   logic        [  SLOT_W-1:0] slot_link;
-  logic        [  SLOT_W-1:0] slot_geom;
   logic        [        31:0] r1_sq;
   logic        [        31:0] r2_sq;
   logic        [        31:0] rb_sq;
@@ -224,9 +224,8 @@ module apv_tracks_seq
       (empty_k1 || ((i_desc[slot_k1].state == SLOT_CLOSED) && (i_desc[slot_k1].frame == frame_k1))) &&
       (empty_k2 || ((i_desc[slot_k2].state == SLOT_CLOSED) && (i_desc[slot_k2].frame == frame_k2)));
 
-  // Take the LINK copy of frame k+2, or of the last frame of a run
-  assign slot_link = i_last_k ? slot_k : (i_last_k1 ? slot_k1 : slot_k2);
-  assign slot_geom = empty_k1 ? slot_k : slot_k1;
+  // Take the LINK copy of frame k+2, or of frame k+1 when it ends the run
+  assign slot_link = i_last_k1 ? slot_k1 : slot_k2;
   assign r1_sq = radius_sq(i_desc[slot_link].link.r1);
   assign r2_sq = radius_sq(i_desc[slot_link].link.r2);
   assign rb_sq = radius_sq(i_desc[slot_link].link.rb);
@@ -324,15 +323,26 @@ module apv_tracks_seq
           ctx_nxt.frame_k = next_k_r;
           ctx_nxt.slot_k1 = slot_k1;
           ctx_nxt.slot_k2 = slot_k2;
-          ctx_nxt.width = i_desc[slot_geom].width;
-          ctx_nxt.height = i_desc[slot_geom].height;
-          ctx_nxt.r1_sq = (|r1_sq[31:DIST_W]) ? '1 : r1_sq[DIST_W-1:0];
-          ctx_nxt.r2_sq = (|r2_sq[31:DIST_W]) ? '1 : r2_sq[DIST_W-1:0];
-          ctx_nxt.rb_sq = (|rb_sq[31:DIST_W]) ? '1 : rb_sq[DIST_W-1:0];
-          ctx_nxt.max_cand = i_desc[slot_link].link.max_cand;
           ctx_nxt.empty_k1 = empty_k1;
           ctx_nxt.empty_k2 = empty_k2;
-          gap_limit_nxt = i_desc[slot_link].link.gap;
+          if (empty_k1) begin
+            // A stop linking searches nothing, and slot k may already hold a frame of the next run
+            ctx_nxt.width = i_end_cfg_k.width;
+            ctx_nxt.height = i_end_cfg_k.height;
+            ctx_nxt.r1_sq = '0;
+            ctx_nxt.r2_sq = '0;
+            ctx_nxt.rb_sq = '0;
+            ctx_nxt.max_cand = '0;
+            gap_limit_nxt = i_end_cfg_k.gap;
+          end else begin
+            ctx_nxt.width = i_desc[slot_k1].width;
+            ctx_nxt.height = i_desc[slot_k1].height;
+            ctx_nxt.r1_sq = (|r1_sq[31:DIST_W]) ? '1 : r1_sq[DIST_W-1:0];
+            ctx_nxt.r2_sq = (|r2_sq[31:DIST_W]) ? '1 : r2_sq[DIST_W-1:0];
+            ctx_nxt.rb_sq = (|rb_sq[31:DIST_W]) ? '1 : rb_sq[DIST_W-1:0];
+            ctx_nxt.max_cand = i_desc[slot_link].link.max_cand;
+            gap_limit_nxt = i_desc[slot_link].link.gap;
+          end
           stop_nxt = i_last_k;
           if (empty_k1) begin
             count_nxt = '0;
@@ -697,6 +707,33 @@ module apv_tracks_seq
   a_abort_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r == (state_r == SEQ_ABANDON))
   else $error("apv_tracks_seq abort flop out of step with the state");
+
+  // Geometry and LINK values are used only when their frame was still in its slot at the start,
+  // or when they came with the run end
+  logic cfg_exact_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_exact_r <= 1'b0;
+    end else if ((state_r == SEQ_IDLE) && may_first) begin
+      cfg_exact_r <= intact_k;
+    end else if ((state_r == SEQ_IDLE) && may_start) begin
+      cfg_exact_r <= intact;
+    end
+  end
+
+  a_cfg_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sweep_start_r && (sweep_mode_r == SWEEP_COAST)) || walk_start_r |-> cfg_exact_r)
+  else $error("apv_tracks_seq pass uses values of a slot that no longer holds their frame");
+
+  a_stop_cfg_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_IDLE) && may_start && i_last_k && (i_desc[slot_k].state == SLOT_CLOSED) &&
+      (i_desc[slot_k].frame == next_k_r) |->
+      (i_end_cfg_k.width == i_desc[slot_k].width) && (i_end_cfg_k.height == i_desc[slot_k].height) &&
+      (i_end_cfg_k.gap == i_desc[slot_k].link.gap))
+  else $error("apv_tracks_seq run end geometry or gap differs from its frame");
 
   // The count history and the deadline both assume that frames close in number order
   a_close_in_order :
