@@ -51,8 +51,8 @@ STAT_REGISTERS = (
 )
 KNOBS = ("stall_pct", "hblank", "vblank", "bp_pct", "bp_burst", "seed", "max_cycles", "drain",
          "reset_beat", "reset_record", "poll", "compare", "batches", "first_cycle",
-         "host_stall_record", "host_stall_cycles", "check_peaks", "expect_acct_lost",
-         "expect_late_recovery")
+         "host_stall_record", "host_stall_cycles", "host_hold_after_stream", "check_peaks",
+         "expect_acct_lost", "expect_late_recovery")
 COMPARE_MODES = ("exact", "accounting")
 TIMING_FREE = ("STAT_FRAMES", "STAT_PEAKS", "STAT_INPUT_ERR")
 

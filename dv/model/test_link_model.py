@@ -621,6 +621,19 @@ class RunsAndStops(unittest.TestCase):
         linked = [(r.name, r.frame, r.slot, r.age) for r in batches[6][:-1]]
         self.assertEqual(linked, [("TRK", 5, 1, 1), ("TRK", 5, 0, 1)])
 
+    def test_stop_keeps_geometry_and_link_of_last_frame(self):
+        # Run 1 is lower and has gap 0, but the stop linkings of run 0 coast within frame 2's height and gap
+        run0_link = dict(DEFAULT_LINK, gap=2)
+        run1_link = dict(DEFAULT_LINK, gap=0)
+        frames = [frame_result(f, [(10 + f, 50 + f), (40 + f, 8)], link=run0_link, run=0) for f in range(3)]
+        frames += [frame_result(f, [(20, 10)], link=run1_link, height=32, run=1) for f in range(3, 7)]
+        batches = batches_of(run_linking(frames))
+        self.assertEqual([(b[-1].frame, b[-1].flags) for b in batches],
+                         [(0, 0), (1, 0), (2, 0), (3, rec.EOB_STOP), (3, 0), (4, 0), (5, 0)])
+        stop = [(r.name, r.flags, r.slot, r.x, r.y, r.age) for r in batches[3][:-1]]
+        self.assertEqual(stop, [("END", rec.END_STOP, 0, pixels(43), pixels(8), 3),
+                                ("END", rec.END_STOP, 1, pixels(13), pixels(53), 3)])
+
     def test_stop_ends_one_point_tracks_lost(self):
         # A particle seen in the last frame only leaves as NEW and ends lost, not stop, in the stop batch
         frames = [frame_result(f, [(10 + 3 * f, 20)] + ([(90, 40)] if f == 3 else [])) for f in range(4)]

@@ -444,6 +444,7 @@ module apv_tb;
     int first_cycle;
     int host_stall_record;
     int host_stall_cycles;
+    int host_hold_after_stream;
     int reason_fd;
     bit comparable;
     int check_peaks;
@@ -484,6 +485,8 @@ module apv_tb;
     if (!$value$plusargs("first_cycle=%d", first_cycle)) first_cycle = 0;
     if (!$value$plusargs("host_stall_record=%d", host_stall_record)) host_stall_record = 0;
     if (!$value$plusargs("host_stall_cycles=%d", host_stall_cycles)) host_stall_cycles = 0;
+    if (!$value$plusargs("host_hold_after_stream=%d", host_hold_after_stream))
+      host_hold_after_stream = 0;
     if (!$value$plusargs("check_peaks=%d", check_peaks)) check_peaks = 1;
     if (!$value$plusargs("expect_acct_lost=%d", expect_acct_lost)) expect_acct_lost = 0;
     if (!$value$plusargs("expect_late_recovery=%d", expect_late_recovery)) expect_late_recovery = 0;
@@ -538,6 +541,13 @@ module apv_tb;
     sink.bp_burst = bp_burst;
     sink.stall_record = host_stall_record;
     sink.stall_cycles = host_stall_cycles;
+    sink.sensor = sensor;
+    sink.hold_after_stream = host_hold_after_stream;
+    if (host_hold_after_stream > 0)
+      note($sformatf(
+           "sink: host ready held low until %0d cycles after the last sensor beat",
+           host_hold_after_stream
+           ));
     watchdog = new(pix_if, sensor, scoreboard, max_cycles);
     axil.idle();
     sensor.idle();

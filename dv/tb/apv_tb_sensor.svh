@@ -32,6 +32,7 @@ class apv_tb_sensor;
   bit waited;
 
   longint beats_sent;
+  bit stream_done;
   int frames_started;
   longint frame_start;
   longint longest_frame;
@@ -361,6 +362,7 @@ class apv_tb_sensor;
       vif.tlast  <= 1'($urandom);
 
       have_next = next_beat(fd, line_number, next_tdata, next_tuser, next_tlast);
+      if (!have_next) stream_done = 1'b1;
 
       // Insert line or frame blanking
       if (tlast) begin

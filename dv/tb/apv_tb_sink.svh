@@ -4,6 +4,7 @@ class apv_tb_sink;
 
   virtual apv_tb_rec_if vif;
   apv_tb_scoreboard scoreboard;
+  apv_tb_sensor sensor;
   int bp_pct;
   int bp_burst;
   longint beats;
@@ -11,6 +12,7 @@ class apv_tb_sink;
   int stall_cycles;
   bit stall_done;
   int stall_left;
+  int hold_after_stream;
 
   function new(virtual apv_tb_rec_if vif, apv_tb_scoreboard scoreboard);
     this.vif = vif;
@@ -65,10 +67,21 @@ class apv_tb_sink;
         held_last = vif.tlast;
       end
 
+      // Hold ready low from reset until a set time after the last sensor beat
+      if (hold_after_stream > 0) begin
+        if (sensor.stream_done) begin
+          hold_after_stream--;
+          if (hold_after_stream == 0) note("sink: host ready after the hold past the last beat");
+        end
+        vif.tready <= 1'b0;
+        continue;
+      end
+
       // Choose ready for the next cycle, with one long host stall when asked
       if (stall_cycles > 0 && !stall_done && scoreboard.received >= stall_record) begin
-        note($sformatf("sink: host stalls for %0d cycles after %0d records", stall_cycles,
-                       scoreboard.received));
+        note($sformatf(
+             "sink: host stalls for %0d cycles after %0d records", stall_cycles, scoreboard.received
+             ));
         stall_done = 1'b1;
         stall_left = stall_cycles;
       end
