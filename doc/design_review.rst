@@ -29,7 +29,7 @@ Findings
      - After run = 0 only one more linking ran, so the orphans of the second-last frame and the whole last frame never left, and a restart could link across the stop.
      - high
      - The received frames are linked to the end with empty stand-ins, every track then ends with reason stop, and a restart is a new epoch.
-     - ``run_stop_restart``, ``geometry_change``, ``repeated_stops``, with the exactly-once check
+     - ``run_stop_restart``, ``geometry_change``, ``repeated_stops``, with the exactly-once check, and ``stop_after_slot_reuse_geometry`` and ``stop_after_slot_reuse_gap``, whose stop linkings start after the next run has reused the slot of the last frame
    * - 4
      - Host back-pressure over several frames let frames k+4 and k+5 overwrite slots k and k+1 before linking k ran.
      - high
@@ -78,13 +78,13 @@ Findings
    * - R1
      - Row-start priming with a partial window inflates the deviation, so a particle in the first 34 or so columns of a row is missed where the same particle further right is found.
      - medium
-     - The first REF cells of a row are censored against their own block mean and take their deviations from it, and later cells use that block mean until a complete lagged window exists.
-     - ``row_start_particle``
+     - Every cell up to the first complete lagged window takes its reference from the prime block of the first REF cells. The first design took the mean of the whole block, which a particle in it raised, so every early cell took a deviation that grew with the particle's amplitude and the particle was still missed. The prime means now come from the darkest beat of the block, so a particle that leaves one beat of it free raises neither the mean nor the deviations.
+     - ``row_start_particle``, ``row_start_prime_ref8``, ``row_start_prime_ref16_pairs``, and ``make model-test`` (a particle at the row start passes wherever the same pattern 128 pixels further along passes, lone particles at ref 8 and pairs at ref 16, guard 0 to 3)
    * - R2
      - Frames arriving while a geometry change drains had no defined slot, and the stand-in frames had no LINK copy.
      - medium
      - The end of a run travels in order with the frames to the store and the sequencer. New frames are stored at once, and the last two linkings of the old run read every frame after its last frame L as empty and use frame L's LINK copy.
-     - ``geometry_change``, ``repeated_stops``
+     - ``geometry_change``, ``repeated_stops``, ``stop_after_slot_reuse_geometry``, ``stop_after_slot_reuse_gap``
    * - R3
      - The last row of a frame was detected with the next frame's DETECT values when frames follow without blanking.
      - medium

@@ -46,6 +46,8 @@ Behaviour to be aware of
      - A run end is lost only when more than four runs end behind one stalled linking and the last frame of the fifth has also left the 32-frame count history. That run closes without its stop batch, in the same regime as lost counts (Arua-PTV processing, Frame schedule). The cases ``run_ends_queue_full`` (four run ends) and ``run_ends_queue_overflow`` (five) check that every stop batch arrives while the history holds the frames.
    * - Claim rate
      - ``apv_assign`` accepts one claim every second cycle, and an eviction takes one more slot, because every claim needs a read and a write on each one-port macro (claim table and round state), which have no write mask. The linking time figures include this.
+   * - Linkings of an ended run
+     - A linking of the old run has its deadline at the close of the new run's frame with the same number, as any linking does. With few idle cycles around a stop, the last linkings of a short run can therefore end late, even with few tracks. In a probe with 40 idle cycles before each start of frame, linking 0 of a run of three 64 x 34 frames with eight one-point tracks ended one track late. The cases ``stop_after_slot_reuse_geometry`` and ``stop_after_slot_reuse_gap`` leave 1,500 idle cycles before the next run for that reason.
    * - One-point key
      - The architecture ranks the candidates of a one-point track by their distance from its position. The design ranks them by the miss of their straight continuation in frame k+2, because the distance key gave 97.8% correct links in the reference model on the 10-pixel vortex, below the 99% target, and the miss key gives 99.6% (Arua-PTV processing, Linking).
 
@@ -89,12 +91,14 @@ Weaknesses found
    * - Register file collisions
      - A read and a write of the same word of an ``apv_ram_1r1w`` in one cycle is illegal and caught by an assertion, because the register-file macros do not state what such a read returns. The wrapper has no bypass.
    * - Count history flops
-     - ``apv_tracks`` keeps a 32-entry history of frame counts (32 x 35 bits, with a valid bit and a run-end bit per entry) in flops for skipped linkings and run ends. It is not in the architecture's register list.
+     - ``apv_tracks`` keeps a 32-entry history of frame counts in flops for skipped linkings and run ends (32 x 59 bits: the counts, a valid bit, a run-end bit, and the width, height and gap of a run's last frame for its stop linking), and a queue of four run ends (4 x 48 bits). Neither is in the architecture's register list. Keeping the geometry and gap with the run ends added 864 flops and about 4,600 cells to the block, which maps to 47,284 cells in the flow's synthesis, under the architecture's limit of 50,000.
    * - Record FIFO depth
      - The record FIFO of ``apv_tracks`` holds 32 records but sits in a RAM of 64, two ``fakeregfile_64x64`` macros, because ``apv_ram_1r1w`` keeps an array of 4,096 bits or less in flops even when a macro shape is forced. Half of its 8,192 macro bits are unused. A forced shape that maps small arrays would give three ``fakeregfile_32x46`` macros and 4,416 bits. The top-level case ``single_frame_particle`` found the RAM's read and write of one word during reset, which the tracks unit testbench did not, and the RAM ports are gated by reset since.
    * - Row tail drain in detection
      - A row's tail drains behind the first beats of the next row when the sensor pauses just after that row begins. The top-level case ``row_tail_pauses`` reaches that path, as does ``row_start_gaps`` of ``make unit-detect``. Its sensor pauses for 1, 2, 5 or 40 cycles after the first one to four beats of every row, in rows that end in particles, with 16-cell and 8-cell windows, and its records are compared with the model. Both tests also pass on the detection before the fix (bcf2f05), which gives the same entries and only sends some of them later. Replayed through a copy of the detect unit testbench that logs the cycle of every entry, the pixels and pauses of ``row_tail_pauses`` make 27 of 334 entries leave up to 36 cycles later on that detection, against none for the same pixels sent without pauses or with random stalls, and ``row_start_gaps`` makes 2 of 217 entries leave 2 cycles later. A fault on this path that only delays entries is therefore found by no test.
    * - Soak scenes that go late
      - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests. The case ``row_tail_pauses``, with a particle at the end of nearly every row of a 96 x 48 frame, went late in the same way at the default blanking (its first linking took 7,148 cycles for 59 one-point tracks), so it sets a vertical blanking of 16,000 cycles.
+   * - Tracks testbench stalls
+     - Mode ``lost`` of ``make unit-tracks`` now holds the host until 38 frames have closed with no EOB entering the output FIFO, so each of its seeds reaches the count loss it tests. Modes ``stoplost`` and ``storewait`` still count their stall in frames from its start, so they reach a count loss only on some seeds. Their listed seeds pass (``stoplost`` 92, 39 frames behind, and ``storewait`` 62 and 64, 37 and 38 behind), but seeds 61, 63, 65 and 67 of ``storewait`` fall only 16 behind and seeds 91 and 94 of ``stoplost`` 19 and 18, and fail with "the host stall lost no counts". With the stall of mode ``lost`` all of them passed in a probe. Those modes were not changed.
    * - Register flow control
      - The AXI4-Lite slave takes one write and one read at a time, and its readies follow the state of each channel (Arua-PTV interface, Ports). The specification did not state this until this release. ``make unit-regs`` checks it at the ports of ``apv_regs`` every cycle, as the earlier testbench of the block's designer did.

@@ -128,7 +128,7 @@ Update
   In the walk order of frame k+1, a particle held by track t updates it: ``v = c - p`` (saturated), ``p = c``, gap 0, age + 1, one-point flag clear, and it emits TRK with the updated position and age, the age after the increment. A particle that no track holds starts a one-point track in a free slot, with ``p = c``, ``v = 0``, age 0 and gap 0, and it emits NEW with frame k+1 and age 0. If no slot is free the particle is a link drop of frame k+1, counted as a table drop. The coast and end pass leaves enough free slots whenever ``MAX_TRACKS`` is at least ``MAX_PARTICLES``.
 
 First frame of a run
-  The first frame f0 of a run has no linking before it. As soon as f0 closes, an update pass over frame f0 runs alone: every particle of f0 starts a one-point track and emits NEW with frame f0, in walk order, and the batch closes with an EOB record for frame f0. Linking f0 starts after that pass, once frame f0+2 has closed, and its tracks are these one-point tracks.
+  The first frame f0 of a run has no linking before it. As soon as f0 closes, an update pass over frame f0 runs alone: every particle of f0 starts a one-point track and emits NEW with frame f0, in walk order, and the batch closes with an EOB record for frame f0. Linking f0 starts after that pass, once frame f0+2 has closed, and its tracks are these one-point tracks. If frame f0 has been overwritten in the store when its pass would start, the pass is skipped like a linking: every particle stored for f0 is a late link drop, and its EOB has the late and skipped bits set.
 
 Track slots and IDs
   A freed slot is pushed on a free list. A new track takes the most recently freed slot, or else the lowest slot never used since reset. A slot taken from the free list gets its old generation plus one, modulo 256, and a slot used for the first time gets generation 0. The ID is ``generation * 8192 + slot``.
