@@ -20,12 +20,17 @@ import apv_records as rec  # noqa: E402
 from run_tests import read_knobs, write_peaks, write_stat_expectations  # noqa: E402
 
 
+# Hold this to print a block of lines while other cases run side by side
+OUTPUT_LOCK = threading.RLock()
+
+
 class CannotRun(Exception):
     pass
 
 
 def say(tag, message):
-    print(f"{tag}: {message}", flush=True)
+    with OUTPUT_LOCK:
+        print(f"{tag}: {message}", flush=True)
 
 
 def run_logged(tag, step, command, log_path):

@@ -2,9 +2,12 @@
 # Linking time in a rotating flow
 
 import argparse
+import concurrent.futures
 import os
 import re
 import sys
+
+import yaml
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -12,10 +15,17 @@ import measure_case as mc  # noqa: E402
 import apv_records as rec  # noqa: E402
 
 TARGET_CYCLES = 400_000
+RESET_RADII = "r1 6 pixels and rb 20 pixels"
+MAX_RADII = "r1 7.5 pixels and rb 24 pixels"
 CASES = (
-    ("link_time_rotating", "r1 6 pixels and rb 20 pixels"),
-    ("link_time_rotating_max_radii", "r1 7.5 pixels and rb 24 pixels, their largest legal values"),
+    ("link_time_rotating", RESET_RADII),
+    ("link_time_rotating_max_radii", MAX_RADII),
+    ("link_time_rotating_max_radii_b", MAX_RADII),
+    ("link_time_rotating_max_radii_c", MAX_RADII),
+    ("link_time_rotating_max_radii_d", MAX_RADII),
+    ("link_time_rotating_max_radii_e", MAX_RADII),
 )
+SIMULATIONS_AT_ONCE = 3
 TAG = "measure-linktime"
 FRAME_WIDTH = 1280
 FRAME_HEIGHT = 1024
@@ -69,9 +79,13 @@ def late_path(case_dir):
     return batches
 
 
-def linking_time(build, name):
-    case_dir, ran, reason = mc.run(TAG, name, build, extra=["+read_link_stats"])
+def linking_time(build, name, tag):
+    case_dir, ran, reason = mc.run(tag, name, build, extra=["+read_link_stats"])
+    with mc.OUTPUT_LOCK:
+        return judge(tag, case_dir, ran, reason)
 
+
+def judge(tag, case_dir, ran, reason):
     # Collect the figures read after every EOB record, the first frame's update pass included
     stats = []
     lines = (case_dir / "sim.log").read_text(errors="replace").splitlines()
@@ -96,34 +110,35 @@ def linking_time(build, name):
         item["name"] = f"first {item['frame']}" if batch.get("first") else f"{item['frame'] - 1}"
         item["model_tracks"] = batch["live_at_start"]
         item["new"] = batch["new"]
+        item["first_pass"] = bool(batch.get("first"))
 
     # Print the registers beside the window seen at the ports, which bounds LINK_CYCLES from above
     windows = port_windows(lines, mc.read_knobs(case_dir), FRAME_WIDTH, FRAME_HEIGHT, batches)
-    mc.say(TAG, f"{'linking':>9} {'cycles':>9} {'search':>9} {'coast':>8} {'update':>8} {'tracks':>7} {'ports':>9} "
+    mc.say(tag, f"{'linking':>9} {'cycles':>9} {'search':>9} {'coast':>8} {'update':>8} {'tracks':>7} {'ports':>9} "
            f"{'new':>6} {'verdict':>8}")
     for index, item in enumerate(stats):
         window = windows[index] if index < len(windows) else None
         item["window"] = window
         verdict = "met" if item["cycles"] <= TARGET_CYCLES else "MISSED"
-        mc.say(TAG, f"{item['name']:>9} {item['cycles']:>9} {item['search']:>9} {item['coast']:>8} "
+        mc.say(tag, f"{item['name']:>9} {item['cycles']:>9} {item['search']:>9} {item['coast']:>8} "
                f"{item['update']:>8} {item['tracks']:>7} {'-' if window is None else window:>9} {item['new']:>6} "
                f"{verdict:>8}")
     if all(item["window"] is None for item in stats):
-        mc.say(TAG, "no EOB notes in sim.log, so LINK_CYCLES is not checked against the ports")
+        mc.say(tag, "no EOB notes in sim.log, so LINK_CYCLES is not checked against the ports")
     idle = [item["name"] for item in stats if item["cycles"] == 0]
     if idle:
         raise mc.CannotRun(f"LINK_CYCLES reads 0 after linkings {idle}, so the LINK registers do not work")
     beyond = [item for item in stats if item["window"] is not None and item["cycles"] > item["window"]]
     for item in beyond:
-        mc.say(TAG, f"  linking {item['name']}: LINK_CYCLES {item['cycles']} exceeds the port window {item['window']}")
+        mc.say(tag, f"  linking {item['name']}: LINK_CYCLES {item['cycles']} exceeds the port window {item['window']}")
     phases = [item for item in stats if item["search"] + item["coast"] + item["update"] > item["cycles"]]
     for item in phases:
-        mc.say(TAG, f"  linking {item['name']}: its phases add up to more than LINK_CYCLES")
+        mc.say(tag, f"  linking {item['name']}: its phases add up to more than LINK_CYCLES")
 
     # Compare LINK_TRACKS with the live tracks at the start of each linking in the model
     miscounted = [item for item in stats if item["tracks"] != item["model_tracks"]]
     for item in miscounted:
-        mc.say(TAG, f"  linking {item['name']}: LINK_TRACKS {item['tracks']}, the model starts it with "
+        mc.say(tag, f"  linking {item['name']}: LINK_TRACKS {item['tracks']}, the model starts it with "
                f"{item['model_tracks']} live tracks")
 
     # Judge every linking, the first frame's update pass and the first linking of the run included
@@ -134,52 +149,84 @@ def linking_time(build, name):
     for item in missed:
         index = stats.index(item)
         if index >= len(sent):
-            mc.say(TAG, f"  linking {item['name']}: over the limit, and its batch was not received")
+            mc.say(tag, f"  linking {item['name']}: over the limit, and its batch was not received")
             continue
         batch = sent[index]
-        mc.say(TAG, f"  linking {item['name']}: over the limit by {item['cycles'] - TARGET_CYCLES} cycles, "
+        mc.say(tag, f"  linking {item['name']}: over the limit by {item['cycles'] - TARGET_CYCLES} cycles, "
                f"batch {'late' if batch['late'] else 'not late'}, {batch['late_ends']} late END records, "
                f"{batch['link_drops']} link drops")
         if index + 1 < len(stats) and index + 1 < len(sent):
             following = stats[index + 1]
             within = following["cycles"] <= TARGET_CYCLES
-            mc.say(TAG, f"  linking {following['name']}: {following['cycles']} cycles, "
+            mc.say(tag, f"  linking {following['name']}: {following['cycles']} cycles, "
                    f"{'late' if sent[index + 1]['late'] else 'not late'}, "
                    f"{'within' if within else 'over'} the limit")
         else:
-            mc.say(TAG, f"  linking {item['name']}: no later linking was read, so recovery is not shown")
+            mc.say(tag, f"  linking {item['name']}: no later linking was read, so recovery is not shown")
     late = [f"frame {batch['frame']} ({batch['late_ends']} late END records)" for batch in sent
             if batch["late"] or batch["late_ends"]]
     if late:
-        mc.say(TAG, f"  late batches in the records sent, which the model does not predict: {', '.join(late)}")
+        mc.say(tag, f"  late batches in the records sent, which the model does not predict: {', '.join(late)}")
 
     worst = max(stats, key=lambda item: item["cycles"])
     figure = (f"worst {worst['cycles']} cycles (linking {worst['name']}: search {worst['search']}, "
               f"coast {worst['coast']}, update {worst['update']}, {worst['tracks']} live tracks) over "
               f"{len(stats)} linkings, {len(missed)} over the specification's limit of {TARGET_CYCLES}")
     if not ran:
-        mc.say(TAG, f"partial figure, not a result: {figure}")
-        return mc.verdict(TAG, f"simulation failed ({reason})", False, False)
+        mc.say(tag, f"partial figure, not a result: {figure}")
+        return mc.verdict(tag, f"simulation failed ({reason})", False, False), None
     if beyond or phases or miscounted:
         figure += ", and the LINK registers disagree with the ports, the model or themselves"
-    return mc.verdict(TAG, figure, not missed and not (beyond or phases or miscounted), True)
+    first = next((item for item in stats if not item["first_pass"]), None)
+    if first is None:
+        mc.say(tag, "no linking after the first frame's update pass was read")
+        return mc.verdict(tag, figure, False, True), None
+    status = mc.verdict(tag, figure, not missed and not (beyond or phases or miscounted), True)
+    return status, {"first": first, "worst": worst}
+
+
+def measure_case(build, name, radii):
+    """Status, scene seed and figures of one case, which fails alone when it cannot be measured."""
+    tag = f"{TAG} {name}"
+    try:
+        seed = yaml.safe_load((mc.CASES_DIR / f"{name}.yaml").read_text())["scene"]["seed"]
+        mc.say(tag, f"{radii}, scene seed {seed}")
+        status, figures = linking_time(build, name, tag)
+    except (mc.CannotRun, OSError, KeyError, TypeError, ValueError, yaml.YAMLError) as error:
+        mc.say(tag, f"FAIL, cannot measure: {error}")
+        return 1, None, None
+    return status, seed, figures
 
 
 def all_cases(build):
-    outcomes = []
-    for name, radii in CASES:
-        mc.say(TAG, f"case {name}, {radii}")
-        try:
-            status = linking_time(build, name)
-        except mc.CannotRun as error:
-            mc.say(TAG, f"FAIL, cannot measure: {error}")
-            status = 1
-        outcomes.append((name, status))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=SIMULATIONS_AT_ONCE) as pool:
+        futures = [(name, radii, pool.submit(measure_case, build, name, radii)) for name, radii in CASES]
+        outcomes = [(name, radii, *future.result()) for name, radii, future in futures]
 
-    # Close with one verdict per case
-    for name, status in outcomes:
-        mc.say(TAG, f"{name}: {'PASS' if status == 0 else 'FAIL'}")
-    return 1 if any(status for _, status in outcomes) else 0
+    # Close with one line per case
+    for name, radii, status, seed, figures in outcomes:
+        if figures is None:
+            mc.say(TAG, f"{name}: FAIL, no figures")
+            continue
+        first, worst = figures["first"], figures["worst"]
+        mc.say(TAG, f"{name} (seed {seed}, {radii}): {'PASS' if status == 0 else 'FAIL'}, "
+               f"first linking {first['cycles']} cycles with {first['tracks']} one-point tracks, worst "
+               f"{worst['cycles']} cycles ({worst['name']}, {worst['tracks']} live tracks)")
+
+    # Take the worst first linking over the seeds of the largest radii
+    largest = [outcome for outcome in outcomes if outcome[1] == MAX_RADII]
+    measured = [outcome for outcome in largest if outcome[4] is not None]
+    if measured:
+        name, _, _, seed, figures = max(measured, key=lambda outcome: outcome[4]["first"]["cycles"])
+        first = figures["first"]
+        tracks = [outcome[4]["first"]["tracks"] for outcome in measured]
+        mc.say(TAG, f"worst first linking at {MAX_RADII} over {len(measured)} of {len(largest)} "
+               f"seeds: {first['cycles']} cycles (seed {seed}, {first['tracks']} one-point tracks), "
+               f"{min(tracks)} to {max(tracks)} one-point tracks over the seeds, specification's limit "
+               f"{TARGET_CYCLES}")
+    if len(measured) < len(largest):
+        mc.say(TAG, f"{len(largest) - len(measured)} seeds of the largest radii gave no figures")
+    return 1 if any(outcome[2] for outcome in outcomes) else 0
 
 
 def main():
