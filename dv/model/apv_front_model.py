@@ -124,14 +124,24 @@ def fit_peaks(cross, saturated, border, x, y, width, height):
 # Detection
 
 
+def prime_block(colsum, ref):
+    """Prime means (m0, dm0) of every row, from its darkest beat of the first ref cells."""
+    groups = colsum[:, :ref].reshape(colsum.shape[0], ref // 4, 4)
+    beat_means = groups.sum(axis=2) >> 2
+    darkest = np.argmin(beat_means, axis=1)
+    prime_mean = beat_means[np.arange(colsum.shape[0]), darkest]
+    chosen = groups[np.arange(colsum.shape[0]), darkest]
+    prime_dev = np.abs(chosen - prime_mean[:, None]).sum(axis=1) >> 2
+    return prime_mean, prime_dev
+
+
 def censor_pass(colsum, ref, censor):
     """Accepted values a and deviations d of every cell, rows processed side by side."""
     rows, width = colsum.shape
     shift = ref.bit_length() - 1
     accepted = np.zeros((rows, width + 1), dtype=np.int64)
     deviation = np.zeros((rows, width + 1), dtype=np.int64)
-    prime_mean = colsum[:, :ref].sum(axis=1) >> shift
-    prime_dev = np.abs(colsum[:, :ref] - prime_mean[:, None]).sum(axis=1) >> shift
+    prime_mean, prime_dev = prime_block(colsum, ref)
     run = np.zeros(rows, dtype=np.int64)
     reprime = np.zeros(rows, dtype=np.int64)
 

@@ -164,8 +164,10 @@ def test_float_estimator():
 def scalar_censor(row, ref, censor):
     """Row pass written loop by loop from the processing rules, to check the vectorised pass."""
     shift = int(math.log2(ref))
-    m0 = sum(row[:ref]) >> shift
-    dm0 = sum(abs(value - m0) for value in row[:ref]) >> shift
+    beat_means = [sum(row[4 * group : 4 * group + 4]) >> 2 for group in range(ref // 4)]
+    m0 = min(beat_means)
+    darkest = beat_means.index(m0)
+    dm0 = sum(abs(value - m0) for value in row[4 * darkest : 4 * darkest + 4]) >> 2
     accepted, deviation = [], []
     run = reprime = 0
     for j, value in enumerate(row):
@@ -203,10 +205,89 @@ def test_prime_block():
     row = [10] * 64
     row[3] = 200
     accepted, deviation = row_pass(row)
-    assert accepted[3] == 21 and deviation[3] == 21
-    assert accepted[:3] == [10, 10, 10] and deviation[0] == 11
+    assert accepted[3] == 10 and deviation[3] == 0
+    assert accepted[:3] == [10, 10, 10] and deviation[0] == 0
     sums = front.window_sums(np.array([accepted]), 16)[0]
-    assert sums[15] == 15 * 10 + 21
+    assert sums[15] == 16 * 10
+
+
+def test_prime_lowest_darkest_beat():
+    # Beats 1 and 3 share the smallest mean, and the deviation comes from beat 1
+    row = [50] * 4 + [20, 24, 20, 24] + [40] * 4 + [22] * 4 + [22] * 48
+    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64), 16)
+    assert prime_mean.tolist() == [22] and prime_dev.tolist() == [2]
+    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64), 8)
+    assert prime_mean.tolist() == [22] and prime_dev.tolist() == [2]
+
+
+def test_prime_worked_example():
+    # Particle cross at x = 2 of a flat row, reference 8 and guard 2
+    row = [300] * 256
+    row[1:4] = [394, 748, 394]
+    colsum = np.array([row], dtype=np.int64)
+    prime_mean, prime_dev = front.prime_block(colsum, 8)
+    assert prime_mean.tolist() == [300] and prime_dev.tolist() == [0]
+    accepted, deviation = row_pass(row, ref=8)
+    assert accepted[1:4] == [394, 748, 394] and deviation[1:4] == [94, 448, 94]
+    assert deviation[5:13] == [0] * 8
+    cfg = detect_cfg(ref16=0, guard=2, min_amp=24)
+    passing = front.threshold_pass(colsum, colsum // 3, cfg)
+    assert passing[0, 2]
+
+    # The same cross further along passes with both halves flat
+    row[129:132] = [394, 748, 394]
+    colsum = np.array([row], dtype=np.int64)
+    passing = front.threshold_pass(colsum, colsum // 3, cfg)
+    assert passing[0, 2] and passing[0, 130]
+
+
+CROSS_SHIFT = 128
+
+
+def cross_rows(patterns, width=256):
+    """Flat image of pixel value 100 with one row of crosses per pattern, each copied CROSS_SHIFT further along."""
+    raw = np.full((4 * len(patterns) + 3, width), 100, dtype=np.int64)
+    for index, columns in enumerate(patterns):
+        y = 4 * index + 2
+        for x in columns:
+            for shift in (0, CROSS_SHIFT):
+                raw[y, x + shift] = 360
+                raw[y, x + shift - 1] = raw[y, x + shift + 1] = 194
+                raw[y - 1, x + shift] = raw[y + 1, x + shift] = 194
+    return raw
+
+
+def missed_at_row_start(patterns, ref16, guard):
+    """Crosses near the row start that are missed, and far copies that are missed."""
+    raw = cross_rows(patterns)
+    x, y, _, _, _ = front.detect(raw, None, detect_cfg(black=0, ref16=ref16, guard=guard, min_amp=24))
+    found = set(zip(x.tolist(), y.tolist()))
+    near, far = [], []
+    for index, columns in enumerate(patterns):
+        y = 4 * index + 2
+        if any((column + CROSS_SHIFT, y) not in found for column in columns):
+            far.append(columns)
+        elif any((column, y) not in found for column in columns):
+            near.append(columns)
+    return near, far
+
+
+def test_row_start_lone_crosses():
+    # Find a lone cross at the row start wherever its copy further along is found
+    for ref16 in (0, 1):
+        for guard in range(4):
+            near, far = missed_at_row_start([(column,) for column in range(1, 41)], ref16, guard)
+            assert not far, f"ref16 {ref16} guard {guard}: far copies missed {far}"
+            assert not near, f"ref16 {ref16} guard {guard}: row start crosses missed {near}"
+
+
+def test_row_start_cross_pairs_ref16():
+    # Pairs 5 to 8 pixels apart with the left cross in the first 40 columns
+    patterns = [(column, column + spacing) for column in range(1, 41) for spacing in range(5, 9)]
+    for guard in range(4):
+        near, far = missed_at_row_start(patterns, 1, guard)
+        assert not far, f"guard {guard}: far copies missed {far}"
+        assert not near, f"guard {guard}: row start pairs missed {near}"
 
 
 def test_row_start_particle():
@@ -220,13 +301,16 @@ def test_row_start_particle():
 
 
 def test_lag_of_four_beats():
+    # Cell 27 still uses m0 = 10, and cell 28 the window mean S(15) >> 4 = 13
     row = [10] * 64
     row[3] = 200
-    row[27] = 40
-    row[28] = 40
+    row[8:16] = [16] * 8
+    row[27] = 35
+    row[28] = 35
     accepted, _ = row_pass(row)
-    assert accepted[27] == 40
-    assert accepted[28] == 10
+    assert accepted[3] == 10
+    assert accepted[27] == 10
+    assert accepted[28] == 35
 
 
 def test_reprime_after_nine_censored():
@@ -249,7 +333,7 @@ def test_reference_window_of_eight():
     row = [10] * 64
     row[2] = 100
     accepted, deviation = row_pass(row, ref=8)
-    assert accepted[2] == 21 and deviation[2] == 19
+    assert accepted[2] == 10 and deviation[2] == 0
     assert accepted[20] == 10
 
 
