@@ -301,6 +301,45 @@ def case_row_start(stream, rng):
         stream.frame(cfg, to_codes(image))
 
 
+def add_cross(image, x, y, centre, arm):
+    image[y][x] += centre
+    for dx, dy in ((-1, 0), (1, 0), (0, -1), (0, 1)):
+        image[y + dy][x + dx] += arm
+
+
+def case_row_start_prime(stream, rng):
+    """Crosses in the first columns of a row, lone ones with the 8-cell window and pairs 5 to 8
+    pixels apart with the 16-cell window, each copied 128 pixels further along. Every raw
+    code is 164 with black 64, so the column sums of a flat row are 300."""
+    shift = 128
+    for guard in range(4):
+        for ref16 in (0, 1):
+            cfg = Config(width=256, height=48, black=64, ref16=ref16, guard=guard, min_amp=24)
+            image = flat(cfg, 164)
+            for index, y in enumerate(range(2, cfg.height - 1, 4)):
+                left = 1 + (index + 3 * guard) % 15
+                columns = [left] if not ref16 else [left, left + rng.randint(5, 8)]
+                for x in columns:
+                    for offset in (0, shift):
+                        add_cross(image, x + offset, y, 260, 94)
+            stream.idle(64)
+            stream.frame(cfg, to_codes(image))
+
+    # Gaussian spots in the prime block over light noise
+    for ref16 in (0, 1):
+        cfg = Config(width=256, height=48, black=64, ref16=ref16, guard=rng.randint(0, 3))
+        image = flat(cfg, 164)
+        add_noise(image, rng, 2)
+        for y in range(2, cfg.height - 1, 4):
+            cx = rng.uniform(0.5, 15)
+            for offset in (0, shift):
+                add_particle(image, cx + offset, y + rng.uniform(-0.4, 0.4), 250, 0.75)
+                if rng.random() < 0.5:
+                    add_particle(image, cx + offset + rng.uniform(5, 8), y, 250, 0.75)
+        stream.idle(64)
+        stream.frame(cfg, to_codes(image))
+
+
 def case_row_start_gaps(stream, rng):
     """Each line pauses after its first few beats, so a row starts while the tail of the row
     before it still drains and then waits with the drain unfinished."""
@@ -573,6 +612,7 @@ CASES = {
     "flat_noise": case_flat_noise,
     "black_breaks": case_black_breaks,
     "no_room": case_no_room,
+    "row_start_prime": case_row_start_prime,
 }
 
 # Stalled copies of some cases, which must give the same entries

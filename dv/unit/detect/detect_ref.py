@@ -207,8 +207,11 @@ def window_pass(cells, ref, cfg):
     """One censored pass over a row, giving window sums S and D by cell."""
     shift = ref.bit_length() - 1
     width = len(cells)
-    mean0 = sum(cells[:ref]) >> shift
-    dev0 = sum(abs(value - mean0) for value in cells[:ref]) >> shift
+    beat_means = [sum(cells[LANES * beat:LANES * beat + LANES]) >> 2 for beat in range(ref // LANES)]
+    mean0 = min(beat_means)
+    darkest = beat_means.index(mean0)
+    dev0 = sum(abs(value - mean0)
+               for value in cells[LANES * darkest:LANES * darkest + LANES]) >> 2
     accepted = [0] * width
     deviation = [0] * width
     level_sum = [None] * width
