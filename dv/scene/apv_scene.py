@@ -184,6 +184,7 @@ class Scene:
         self.population = Population()
         self.frame = 0
         self.backgrounds = []
+        self.crosses = []
         self.seed_particles()
         for feature in scene.get("features", []):
             self.add_feature(feature)
@@ -285,6 +286,21 @@ class Scene:
         elif kind in ("wall", "glare"):
             self.backgrounds.append(feature)
             return
+        elif kind == "cross":
+            first, last = feature.get("frames", (0, 1 << 30))
+            self.crosses.append(
+                {
+                    "x": int(feature["x"]),
+                    "y": int(feature["y"]),
+                    "amplitude": float(amplitude),
+                    "arm": float(feature["arm"]),
+                    "first": first,
+                    "last": last,
+                    "id": self.population.next_id,
+                }
+            )
+            self.population.next_id += 1
+            return
         else:
             raise ValueError(f"unknown feature {kind}")
         points = np.array(points, dtype=float).reshape(-1, 2)
@@ -358,6 +374,9 @@ class Scene:
     def shown(self):
         return (self.population.first <= self.frame) & (self.frame <= self.population.last)
 
+    def shown_crosses(self):
+        return [cross for cross in self.crosses if cross["first"] <= self.frame <= cross["last"]]
+
     def render(self, rows):
         """Raw codes of one frame, rows x width, with the particles integrated over each pixel."""
         population = self.population
@@ -395,6 +414,14 @@ class Scene:
             np.add.at(signal, (rows_index[valid], cols_index[valid]), patch[valid])
         signal = signal[half : half + rows, half : half + self.width] + self.background(rows)
 
+        # Add the exact pixel values of each cross
+        for cross in self.shown_crosses():
+            for dx, dy, value in ((0, 0, cross["amplitude"]), (-1, 0, cross["arm"]), (1, 0, cross["arm"]),
+                                  (0, -1, cross["arm"]), (0, 1, cross["arm"])):
+                px, py = cross["x"] + dx, cross["y"] + dy
+                if 0 <= px < self.width and 0 <= py < rows:
+                    signal[py, px] += value
+
         # Add shot and read noise, then quantise
         if self.shot_gain > 0:
             signal = self.rng.poisson(np.maximum(signal, 0) / self.shot_gain) * self.shot_gain
@@ -411,14 +438,17 @@ class Scene:
             & (population.y >= -0.5)
             & (population.y < self.height - 0.5)
         )
-        count = int(seen.sum())
+        crosses = [
+            cross for cross in self.shown_crosses() if 0 <= cross["x"] < self.width and 0 <= cross["y"] < self.height
+        ]
+        count = int(seen.sum()) + len(crosses)
         return {
             "frame": np.full(count, sensor_frame),
-            "id": population.ident[seen],
-            "x": population.x[seen],
-            "y": population.y[seen],
-            "amplitude": population.amplitude[seen],
-            "diameter": population.diameter[seen],
+            "id": np.concatenate([population.ident[seen], [cross["id"] for cross in crosses]]).astype(np.int64),
+            "x": np.concatenate([population.x[seen], [float(cross["x"]) for cross in crosses]]),
+            "y": np.concatenate([population.y[seen], [float(cross["y"]) for cross in crosses]]),
+            "amplitude": np.concatenate([population.amplitude[seen], [cross["amplitude"] for cross in crosses]]),
+            "diameter": np.concatenate([population.diameter[seen], np.zeros(len(crosses))]),
         }
 
 
