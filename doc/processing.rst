@@ -21,7 +21,7 @@ Censored running windows
 Detection works row by row, and each row y is treated alone. Let R be the reference window (8 or 16), r = log2(R), G the guard, and ``c[j] = c(j, y)`` for j = 0 to W-1. One pass over j in increasing order gives every cell an accepted value ``a[j]`` and an accepted deviation ``d[j]``. The leading and the lagging half of a test cell are two windows of this same sequence, so one pass serves both.
 
 Prime block
-  The first R cells form R/4 groups of four, one for each beat, and group g has the mean ``mg = (c[4g] + c[4g+1] + c[4g+2] + c[4g+3]) >> 2``. The prime mean ``m0`` is the smallest of these means. With h the lowest g whose mean is ``m0``, the prime deviation is ``dm0 = (|c[4h] - m0| + |c[4h+1] - m0| + |c[4h+2] - m0| + |c[4h+3] - m0|) >> 2``.
+  The first 16 cells of the row form four groups of four, one for each beat, and group g has the mean ``mg = (c[4g] + c[4g+1] + c[4g+2] + c[4g+3]) >> 2``. The block is 16 cells for both window sizes. The prime mean ``m0`` is the smallest of these means. With h the lowest g whose mean is ``m0``, the prime deviation is ``dm0 = (|c[4h] - m0| + |c[4h+1] - m0| + |c[4h+2] - m0| + |c[4h+3] - m0|) >> 2``.
 
 Window sums
   ``S(j) = a[j-R+1] + ... + a[j]`` and ``D(j) = d[j-R+1] + ... + d[j]``, defined for j >= R-1.
@@ -38,7 +38,7 @@ Censoring
 
 A half that meets a wall or glare band therefore censors at most 9 cells in a row and then takes the next R cells as they are, so its mean moves to the new level.
 
-The prime means are taken from the darkest beat of the block because every cell up to the first complete lagged window takes its deviation from them. A mean over the whole block would carry a particle in the first R cells into the deviation of each of those cells, and k times that deviation can exceed the particle's own excess. A particle that leaves one beat of the prime block free therefore raises neither the reference mean nor the deviations of the cells after it. Near the row start only the leading half is valid, so a second particle in that half raises the threshold more than it does further along the row, where it is averaged with the lagging half.
+The prime means are taken from the darkest beat of the block because every cell up to the first complete lagged window takes its deviation from them. A mean over the whole block would carry a particle in the first cells into the deviation of each of those cells, and k times that deviation can exceed the particle's own excess. A particle that leaves one beat of the prime block free therefore raises neither the reference mean nor the deviations of the cells after it, and a lone particle narrower than nine cells always does. Near the row start only the leading half is valid. A bright cell in that half, such as a second particle or, with guard 0, the particle's own flank, therefore raises the threshold more than it does further along the row, where it is averaged with the lagging half.
 
 Threshold
 ---------

@@ -115,7 +115,6 @@ module apv_detect
       .i_valid(in_valid_r),
       .i_beat(in_beat_r.cells.beat),
       .i_colsum(in_colsum_r),
-      .i_ref16(ctx_r[in_beat_r.slot].detect.ref16),
       .o_ready(prime_ready),
       .o_mean(prime_mean),
       .o_dev(prime_dev),

@@ -14,8 +14,8 @@ package apv_detect_pkg;
   localparam int unsigned ROW_SLOT_W = 2;
 
   // Beats held in front of the censor stage while a row primes. A row's first beat leaves seven
-  // cycles after it enters (three more beats with ref16, then four register stages of the prime
-  // block), so at most seven beats are held. The eighth place takes the push that meets that first
+  // cycles after it enters (three more beats of the prime block, then its four register stages),
+  // so at most seven beats are held. The eighth place takes the push that meets that first
   // pop, because the FIFO refuses a push when full.
   localparam int unsigned HOLD_DEPTH = 8;
 

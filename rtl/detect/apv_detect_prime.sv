@@ -11,7 +11,6 @@ module apv_detect_prime
     input logic                            i_valid,
     input logic [BEAT_W-1:0]               i_beat,
     input logic [ LANES-1:0][COLSUM_W-1:0] i_colsum,
-    input logic                            i_ref16,
 
     // Prime means of the oldest row not yet taken
     output logic                o_ready,
@@ -31,7 +30,6 @@ module apv_detect_prime
   logic block_end;
 
   logic means_valid_r;
-  logic means_ref16_r;
   logic [COLSUM_W-1:0] low_pair_mean;
   logic [COLSUM_W-1:0] high_pair_mean;
   logic low_pair_index;
@@ -60,8 +58,8 @@ module apv_detect_prime
     end
   end
 
-  assign in_block  = i_valid && (i_beat < BEAT_W'(i_ref16 ? 4 : 2));
-  assign block_end = i_valid && (i_beat == BEAT_W'(i_ref16 ? 3 : 1));
+  assign in_block  = i_valid && (i_beat < BEAT_W'(PRIME_BEATS));
+  assign block_end = i_valid && (i_beat == BEAT_W'(PRIME_BEATS - 1));
 
   // Keep the cells and the mean of each beat of the prime block
   always_ff @(posedge i_clk) begin
@@ -79,20 +77,13 @@ module apv_detect_prime
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (block_end) begin
-      means_ref16_r <= i_ref16;
-    end
-  end
-
-  // Pick the darkest beat, the lowest one on a tie. An 8-cell block has two beats, so the
-  // upper pair of means is left out.
+  // Pick the darkest beat, the lowest one on a tie
   always_comb begin
     low_pair_index  = beat_mean_r[1] < beat_mean_r[0];
     low_pair_mean   = low_pair_index ? beat_mean_r[1] : beat_mean_r[0];
     high_pair_index = beat_mean_r[3] < beat_mean_r[2];
     high_pair_mean  = high_pair_index ? beat_mean_r[3] : beat_mean_r[2];
-    if (means_ref16_r && (high_pair_mean < low_pair_mean)) begin
+    if (high_pair_mean < low_pair_mean) begin
       darkest_mean  = high_pair_mean;
       darkest_index = {1'b1, high_pair_index};
     end else begin
@@ -181,9 +172,8 @@ module apv_detect_prime
   a_darkest_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       min_valid_r |-> (min_mean_r <= beat_mean_r[0]) && (min_mean_r <= beat_mean_r[1])
-                   && (!means_ref16_r || ((min_mean_r <= beat_mean_r[2])
-                                       && (min_mean_r <= beat_mean_r[3])))
-                   && (means_ref16_r || !min_index_r[1])
+                   && (min_mean_r <= beat_mean_r[2]) && (min_mean_r <= beat_mean_r[3])
+                   && (min_mean_r == beat_mean_r[min_index_r])
                    && ((min_index_r == '0) || (beat_mean_r[0] > min_mean_r))
                    && ((min_index_r <= 2'd1) || (beat_mean_r[1] > min_mean_r))
                    && ((min_index_r <= 2'd2) || (beat_mean_r[2] > min_mean_r)))
