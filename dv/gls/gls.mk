@@ -209,6 +209,7 @@ GLS_ROUTED_ARGS_apv_tracks_deadline := +deadline=1
 GLS_ROUTED_ARGS_apv_tracks_reset = +deadline=0 +reset_at=$$(( $(2) * 250 ))
 GLS_ROUTED_ARGS_apv_tracks_stop := +deadline=0 +stop=1
 GLS_ROUTED_ARGS_apv_tracks_restart := +deadline=0 +stop=2
+GLS_ROUTED_ARGS_apv_tracks_stopreset := +deadline=0 +stop=1 +stop_reset
 GLS_ROUTED_ARGS_apv_tracks_stoplate := +deadline=1 +stop=1
 GLS_ROUTED_ARGS_apv_tracks_restartlate := +deadline=1 +stop=2
 GLS_ROUTED_ARGS_apv_tracks_stall := +deadline=1 +stall=12

@@ -35,7 +35,7 @@ QUICK = {
     "unit-assign": ("unit-assign", ["ASSIGN_CONFIGS=small"]),
     "unit-tracks": ("unit-tracks-small", [
         "TRACKS_UNIT_RUNS=normal:1 normal:2 deadline:11 reset:21 stop:31 restart:34 stoplate:41 "
-        "stall:51 giveup:71"]),
+        "stall:51 giveup:71 stopreset:36"]),
 }
 
 # Tests by the time a row of theirs takes, longest first, so that the last rows to finish are short

@@ -246,6 +246,7 @@ module apv_tracks_tb
   int          close_period;
   int          first_close;
   int          reset_at;
+  bit          stop_reset;
   int          stop_mode;
   int          stall_frames;
   bit          stall_from_halt;
@@ -1929,6 +1930,7 @@ module apv_tracks_tb
     if ($value$plusargs("period=%d", close_period));
     first_close = rand_range(0, 30);
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    stop_reset = $test$plusargs("stop_reset");
     if ($value$plusargs("debug_k=%d", debug_k));
     if (!$value$plusargs("stop=%d", stop_mode)) stop_mode = 0;
     if (!$value$plusargs("stall=%d", stall_frames)) stall_frames = 0;
@@ -1975,15 +1977,35 @@ module apv_tracks_tb
     end
 
     // Run part of the scene and reset in mid-traffic
-    if (reset_at > 0) begin
+    if (reset_at > 0 || stop_reset) begin
+      bit main_plan[NF];
+
+      // End other runs before the reset, after frames 0, 1 and 4, and reset after the third.
+      // A run end kept over the reset would then end frame 4 of the next pass, which is no run
+      // end there.
+      main_plan = stop_after;
+      if (stop_reset) begin
+        for (int f = 0; f < NF; f++) stop_after[f] = 0;
+        stop_after[0] = 1;
+        stop_after[1] = 1;
+        stop_after[4] = 1;
+        $display("runs end after frames 0 1 4 before the reset");
+      end
+
       prepare_pass();
       repeat (5) @(posedge i_clk);
       i_rst_n <= 1'b1;
-      while (cycle < reset_at) @(posedge i_clk);
+      if (stop_reset) begin
+        while (stops_sent < 3 && cycle < cycle_limit) @(posedge i_clk);
+        repeat (rand_range(2, 40)) @(posedge i_clk);
+      end else begin
+        while (cycle < reset_at) @(posedge i_clk);
+      end
       $display("reset in mid-traffic at cycle %0d after %0d batches, sequencer state %0d", cycle,
                got_batches, dut.u_seq.state_r);
       i_rst_n <= 1'b0;
       repeat (2) @(posedge i_clk);
+      stop_after = main_plan;
     end
 
     // Run the whole scene from reset

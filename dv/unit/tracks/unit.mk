@@ -25,8 +25,9 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 	-Wno-fatal -Wno-lint -Wno-style
 
 # Each run is mode:seed. Modes: normal, full (more particles than track slots), gap (gap 1 to 3
-# near a full table), deadline (late cuts), reset, stop, restart, stoplate, restartlate, stall
-# (skipped linkings), lost (a stall that holds linking long enough to lose frame counts), giveup
+# near a full table), deadline (late cuts), reset, stop, restart, stopreset (a reset after run
+# ends that the next pass does not have), stoplate, restartlate, stall (skipped linkings), lost
+# (a stall that holds linking long enough to lose frame counts), giveup
 # (linkings whose frame k+1 is reopened before their update pass), stopstall (skipped first frames
 # of a run), stoplost (a stall across a stop that loses frame counts), age (still particles tracked
 # past the largest age), storewait (a long stall with store answers held back), idlelag, idlestall
@@ -38,6 +39,7 @@ TRACKS_UNIT_SIM_FLAGS := $(UNIT_BINARY) --assert \
 TRACKS_UNIT_RUNS := normal:1 normal:2 normal:3 normal:4 full:5 full:6 gap:7 gap:8 gap:9 \
 	deadline:11 deadline:12 deadline:13 deadline:1001 deadline:1096 deadline:1154 \
 	reset:21 reset:22 reset:23 stop:31 stop:32 stop:33 restart:34 restart:35 \
+	stopreset:36 stopreset:37 \
 	stoplate:41 stoplate:42 stoplate:43 restartlate:44 restartlate:45 restartlate:46 \
 	stall:51 stall:52 stall:54 stall:55 lost:61 lost:62 lost:64 giveup:71 giveup:72 giveup:78 \
 	giveup:86 stopstall:81 stopstall:84 stoplost:92 age:95 storewait:62 storewait:64 \
@@ -68,6 +70,7 @@ unit-tracks-small:
 	    reset) args="+reset_at=$$((seed * 250))" ;; \
 	    stop) args="+stop=1" ;; \
 	    restart) args="+stop=2" ;; \
+	    stopreset) args="+stop=1 +stop_reset" ;; \
 	    stoplate) args="+deadline=1 +stop=1" ;; \
 	    restartlate) args="+deadline=1 +stop=2" ;; \
 	    stall) args="+deadline=1 +stall=12" ;; \
