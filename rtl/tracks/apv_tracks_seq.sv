@@ -708,24 +708,64 @@ module apv_tracks_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r == (state_r == SEQ_ABANDON))
   else $error("apv_tracks_seq abort flop out of step with the state");
 
-  // Geometry and LINK values are used only when their frame was still in its slot at the start,
-  // or when they came with the run end
-  logic cfg_exact_r;
+  // Record the geometry and gap of every frame as it closes, by its low frame bits, so that the
+  // values a stop linking starts with can be checked long after the frame's slot was reused
+  localparam int unsigned RECORD_W = 8;
+  localparam int unsigned RECORDS = 1 << RECORD_W;
+
+  logic         [ RECORDS-1:0] record_valid_r;
+  logic         [ FRAME_W-1:0] record_frame_r [RECORDS];
+  run_end_cfg_t                record_cfg_r   [RECORDS];
+  logic         [RECORD_W-1:0] record_entry;
+  logic         [RECORD_W-1:0] stop_entry_r;
+  logic                        stop_start_r;
+  logic         [ FRAME_W-1:0] stop_frame_r;
+
+  assign record_entry = i_desc[close_slot_r].frame[RECORD_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_exact_r <= 1'b0;
-    end else if ((state_r == SEQ_IDLE) && may_first) begin
-      cfg_exact_r <= intact_k;
-    end else if ((state_r == SEQ_IDLE) && may_start) begin
-      cfg_exact_r <= intact;
+      record_valid_r <= '0;
+    end else if (close_seen_r) begin
+      record_valid_r[record_entry] <= 1'b1;
     end
   end
 
-  a_cfg_exact :
+  always_ff @(posedge i_clk) begin
+    if (close_seen_r) begin
+      record_frame_r[record_entry]      <= i_desc[close_slot_r].frame;
+      record_cfg_r[record_entry].width  <= i_desc[close_slot_r].width;
+      record_cfg_r[record_entry].height <= i_desc[close_slot_r].height;
+      record_cfg_r[record_entry].gap    <= i_desc[close_slot_r].link.gap;
+    end
+  end
+
+  // Note each stop linking as it starts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_start_r <= 1'b0;
+    end else begin
+      stop_start_r <= (state_r == SEQ_IDLE) && !may_first && may_start && i_last_k;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stop_frame_r <= next_k_r;
+    stop_entry_r <= next_k_r[RECORD_W-1:0];
+  end
+
+  a_stop_cfg_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sweep_start_r && (sweep_mode_r == SWEEP_COAST)) || walk_start_r |-> cfg_exact_r)
-  else $error("apv_tracks_seq pass uses values of a slot that no longer holds their frame");
+      stop_start_r && record_valid_r[stop_entry_r] &&
+      (record_frame_r[stop_entry_r] == stop_frame_r) |->
+      (ctx_r.width == record_cfg_r[stop_entry_r].width) &&
+      (ctx_r.height == record_cfg_r[stop_entry_r].height) &&
+      (gap_limit_r == record_cfg_r[stop_entry_r].gap))
+  else
+    $error(
+        "apv_tracks_seq stop linking of frame %0d started with another frame's geometry or gap",
+        stop_frame_r
+    );
 
   a_stop_cfg_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
