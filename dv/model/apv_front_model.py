@@ -15,6 +15,7 @@ from apv_regs_model import RegisterFile, scale
 FRAME_MASK = (1 << 24) - 1
 CENSOR_LAG_BEATS = 4
 REPRIME_RUN = 8
+PRIME_CELLS = 16
 PEAK_FIFO_PEAKS = 640
 FIT_CYCLES_WORST = 16
 
@@ -124,9 +125,9 @@ def fit_peaks(cross, saturated, border, x, y, width, height):
 # Detection
 
 
-def prime_block(colsum, ref):
-    """Prime means (m0, dm0) of every row, from its darkest beat of the first ref cells."""
-    groups = colsum[:, :ref].reshape(colsum.shape[0], ref // 4, 4)
+def prime_block(colsum):
+    """Prime means (m0, dm0) of every row, from the darkest beat of its first 16 cells."""
+    groups = colsum[:, :PRIME_CELLS].reshape(colsum.shape[0], PRIME_CELLS // 4, 4)
     beat_means = groups.sum(axis=2) >> 2
     darkest = np.argmin(beat_means, axis=1)
     prime_mean = beat_means[np.arange(colsum.shape[0]), darkest]
@@ -141,7 +142,7 @@ def censor_pass(colsum, ref, censor):
     shift = ref.bit_length() - 1
     accepted = np.zeros((rows, width + 1), dtype=np.int64)
     deviation = np.zeros((rows, width + 1), dtype=np.int64)
-    prime_mean, prime_dev = prime_block(colsum, ref)
+    prime_mean, prime_dev = prime_block(colsum)
     run = np.zeros(rows, dtype=np.int64)
     reprime = np.zeros(rows, dtype=np.int64)
 

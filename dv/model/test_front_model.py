@@ -164,7 +164,7 @@ def test_float_estimator():
 def scalar_censor(row, ref, censor):
     """Row pass written loop by loop from the processing rules, to check the vectorised pass."""
     shift = int(math.log2(ref))
-    beat_means = [sum(row[4 * group : 4 * group + 4]) >> 2 for group in range(ref // 4)]
+    beat_means = [sum(row[4 * group : 4 * group + 4]) >> 2 for group in range(4)]
     m0 = min(beat_means)
     darkest = beat_means.index(m0)
     dm0 = sum(abs(value - m0) for value in row[4 * darkest : 4 * darkest + 4]) >> 2
@@ -214,10 +214,23 @@ def test_prime_block():
 def test_prime_lowest_darkest_beat():
     # Beats 1 and 3 share the smallest mean, and the deviation comes from beat 1
     row = [50] * 4 + [20, 24, 20, 24] + [40] * 4 + [22] * 4 + [22] * 48
-    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64), 16)
+    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64))
     assert prime_mean.tolist() == [22] and prime_dev.tolist() == [2]
-    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64), 8)
-    assert prime_mean.tolist() == [22] and prime_dev.tolist() == [2]
+
+
+def test_prime_block_of_sixteen_at_ref8():
+    # A spot across beats 0 and 1 leaves beat 3 (mean 300, deviation 3) as the darkest
+    row = [300, 300, 350, 600, 600, 350, 300, 300] + [305] * 4 + [298, 302, 296, 304] + [300] * 48
+    row[17] = 2000
+    prime_mean, prime_dev = front.prime_block(np.array([row], dtype=np.int64))
+    assert prime_mean.tolist() == [300] and prime_dev.tolist() == [3]
+
+    # Cells up to 19 use the prime means, and cell 20 the window S(7) >> 3 = 387, D(7) >> 3 = 87
+    accepted, deviation = row_pass(row, ref=8)
+    assert accepted[3] == 600 and deviation[3] == 300
+    assert accepted[17] == 300 and deviation[17] == 3
+    assert accepted[18] == 300 and deviation[18] == 0
+    assert accepted[20] == 300 and deviation[20] == 87
 
 
 def test_prime_worked_example():
@@ -225,7 +238,7 @@ def test_prime_worked_example():
     row = [300] * 256
     row[1:4] = [394, 748, 394]
     colsum = np.array([row], dtype=np.int64)
-    prime_mean, prime_dev = front.prime_block(colsum, 8)
+    prime_mean, prime_dev = front.prime_block(colsum)
     assert prime_mean.tolist() == [300] and prime_dev.tolist() == [0]
     accepted, deviation = row_pass(row, ref=8)
     assert accepted[1:4] == [394, 748, 394] and deviation[1:4] == [94, 448, 94]
@@ -288,6 +301,45 @@ def test_row_start_cross_pairs_ref16():
         near, far = missed_at_row_start(patterns, 1, guard)
         assert not far, f"guard {guard}: far copies missed {far}"
         assert not near, f"guard {guard}: row start pairs missed {near}"
+
+
+SPOT_SHIFT = 128
+
+
+def render_spots(spots, width, offset=164):
+    """Noise-free raw codes of Gaussian spots (x, y, amplitude, diameter), each pixel holding the
+    integral of its spot over the pixel area as the scene generator renders it."""
+    height = max(int(y) for _, y, _, _ in spots) + 6
+    signal = np.zeros((height, width))
+    edges = np.arange(max(width, height) + 1) - 0.5
+    for x, y, amplitude, diameter in spots:
+        sigma = diameter / 4
+        erf_x = np.array([math.erf((edge - x) / (sigma * math.sqrt(2))) for edge in edges[: width + 1]])
+        erf_y = np.array([math.erf((edge - y) / (sigma * math.sqrt(2))) for edge in edges[: height + 1]])
+        signal += amplitude * (math.pi / 2) * sigma**2 * np.outer(np.diff(erf_y), np.diff(erf_x))
+    return np.clip(np.rint(offset + signal), 0, 1023).astype(np.int64)
+
+
+def test_row_start_spots_ref8():
+    # Lone spots in the first 24 columns against copies SPOT_SHIFT further along, 8 rows apart.
+    # Guard 0 is left out because the flank of the spot itself then sits in the only valid half.
+    centres = [1.0 + 0.5 * step for step in range(47)]
+    layout = [(centre, diameter) for diameter in (2.5, 3.0, 4.0) for centre in centres]
+    spots = []
+    for index, (centre, diameter) in enumerate(layout):
+        y = 8 * index + 4
+        spots += [(centre, y, 250, diameter), (centre + SPOT_SHIFT, y, 250, diameter)]
+    raw = render_spots(spots, 256)
+    missed = []
+    for guard in (1, 2, 3):
+        x, y, _, _, _ = front.detect(raw, None, detect_cfg(black=64, ref16=0, guard=guard))
+        found = set(zip(x.tolist(), y.tolist()))
+        far = sorted((row, column) for column, row in found if column >= SPOT_SHIFT)
+        missed += [(guard, column - SPOT_SHIFT, row) for row, column in far if (column - SPOT_SHIFT, row) not in found]
+        assert len(far) == len(layout), f"guard {guard}: {len(far)} of {len(layout)} far spots found"
+    spot_of_row = {8 * index + 4: spot for index, spot in enumerate(layout)}
+    detail = [(guard, spot_of_row[row]) for guard, _, row in missed]
+    assert not missed, f"{len(missed)} row start spots missed (guard, (centre, diameter)): {detail}"
 
 
 def test_row_start_particle():

@@ -309,8 +309,9 @@ def add_cross(image, x, y, centre, arm):
 
 def case_row_start_prime(stream, rng):
     """Crosses in the first columns of a row, lone ones with the 8-cell window and pairs 5 to 8
-    pixels apart with the 16-cell window, each copied 128 pixels further along. Every raw
-    code is 164 with black 64, so the column sums of a flat row are 300."""
+    pixels apart with the 16-cell window, each copied 128 pixels further along, then Gaussian
+    spots in the prime block. Every raw code is 164 with black 64, so the column sums of a
+    flat row are 300."""
     shift = 128
     for guard in range(4):
         for ref16 in (0, 1):
@@ -336,6 +337,19 @@ def case_row_start_prime(stream, rng):
                 add_particle(image, cx + offset, y + rng.uniform(-0.4, 0.4), 250, 0.75)
                 if rng.random() < 0.5:
                     add_particle(image, cx + offset + rng.uniform(5, 8), y, 250, 0.75)
+        stream.idle(64)
+        stream.frame(cfg, to_codes(image))
+
+    # Lone noise-free spots across the boundary of beats 0 and 1 with the 8-cell window
+    centres = (3.5, 3.0, 4.0, 3.25, 3.75, 2.5, 4.5, 3.5)
+    for guard in range(1, 4):
+        cfg = Config(width=256, height=48, black=64, ref16=0, guard=guard, min_amp=24)
+        image = flat(cfg, 164)
+        for index, y in enumerate(range(2, cfg.height - 1, 4)):
+            cx = centres[index % len(centres)]
+            sigma = (0.625, 0.75, 1.0)[(index + guard) % 3]
+            for offset in (0, shift):
+                add_particle(image, cx + offset, y, 250, sigma)
         stream.idle(64)
         stream.frame(cfg, to_codes(image))
 

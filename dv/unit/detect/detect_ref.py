@@ -12,6 +12,7 @@ PIX_MAX = 1023
 SCALE_MAX = (1 << 24) - 1
 CENSOR_LAG_BEATS = 4
 REPRIME_RUN = 8
+PRIME_CELLS = 16
 
 # Event counts of the last run, to show which rules a case reached
 STATS = {"censored": 0, "reprimed": 0, "edge": 0, "one_half": 0}
@@ -207,7 +208,8 @@ def window_pass(cells, ref, cfg):
     """One censored pass over a row, giving window sums S and D by cell."""
     shift = ref.bit_length() - 1
     width = len(cells)
-    beat_means = [sum(cells[LANES * beat:LANES * beat + LANES]) >> 2 for beat in range(ref // LANES)]
+    beat_means = [sum(cells[LANES * beat:LANES * beat + LANES]) >> 2
+                  for beat in range(PRIME_CELLS // LANES)]
     mean0 = min(beat_means)
     darkest = beat_means.index(mean0)
     dev0 = sum(abs(value - mean0)
