@@ -78,8 +78,8 @@ Findings
    * - R1
      - Row-start priming with a partial window inflates the deviation, so a particle in the first 34 or so columns of a row is missed where the same particle further right is found.
      - medium
-     - Every cell up to the first complete lagged window takes its reference from the prime block of the first REF cells. The first design took the mean of the whole block, which a particle in it raised, so every early cell took a deviation that grew with the particle's amplitude and the particle was still missed. The prime means now come from the darkest beat of the block, so a particle that leaves one beat of it free raises neither the mean nor the deviations.
-     - ``row_start_particle``, ``row_start_prime_ref8``, ``row_start_prime_ref16_pairs``, and ``make model-test`` (a particle at the row start passes wherever the same pattern 128 pixels further along passes, lone particles at ref 8 and pairs at ref 16, guard 0 to 3)
+     - Every cell up to the first complete lagged window takes its reference from the prime block of the first REF cells. The first design took the mean of the whole block, which a particle in it raised, so every early cell took a deviation that grew with the particle's amplitude and the particle was still missed. The prime block is now the first 16 cells at both window sizes, and its means come from its darkest beat, so a particle that leaves one beat of it free, as every particle narrower than nine cells does, raises neither the mean nor the deviations.
+     - ``row_start_particle``, ``row_start_prime_ref8``, ``row_start_prime_ref16_pairs``, ``row_start_spots_ref8``, case ``row_start_prime`` of ``make unit-detect``, and ``make model-test`` (at the row start a cross-shaped particle passes wherever the same pattern 128 pixels along passes, lone at ref 8 and in pairs at ref 16 with guard 0 to 3, and so does a lone Gaussian spot at ref 8 with guard 1 to 3)
    * - R2
      - Frames arriving while a geometry change drains had no defined slot, and the stand-in frames had no LINK copy.
      - medium
