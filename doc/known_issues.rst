@@ -99,7 +99,7 @@ Weaknesses found
    * - Soak scenes that go late
      - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests. The case ``row_tail_pauses``, with a particle at the end of nearly every row of a 96 x 48 frame, went late in the same way at the default blanking (its first linking took 7,148 cycles for 59 one-point tracks), so it sets a vertical blanking of 16,000 cycles.
    * - Detection near the row start
-     - Near the row start only the leading half of a test cell is valid (Arua-PTV processing, Threshold), so a bright cell in that half raises the threshold by about twice as much as further along the row, where it is averaged with the lagging half. The prime block no longer adds to this, but two cases remain in which a particle at the row start is missed while the same pattern 128 pixels along is found, both in the reference model and in the RTL. At ref 8 with guard 0, a noise-free Gaussian spot of diameter 3 or 4 centred on a half pixel from x = 1.5 to 7.5 is missed, because its own flank lies in the leading half (14 of the spots of the sweep in ``make model-test``). At ref 16, pairs of Gaussian spots 5 to 8 pixels apart lose the left spot where the right one lies in its leading half, for 62 to 77 of 276 pairs per guard in a sweep of centres from 1 to 23.5 pixels, the same counts within one as with a prime block taken from clean background. Lone spots at ref 16 are found at every guard.
+     - Near the row start only the leading half of a test cell is valid (Arua-PTV processing, Threshold), so a bright cell in that half raises the threshold by about twice as much as further along the row, where it is averaged with the lagging half. The prime block no longer adds to this, but two cases remain in which the reference model misses a particle at the row start while it finds the same pattern 128 pixels along. At ref 8 with guard 0, a noise-free Gaussian spot of diameter 3 or 4 centred on a half pixel from x = 1.5 to 7.5 is missed, because its own flank lies in the leading half (14 spots of the sweep that ``make model-test`` runs at guards 1 to 3 only). At ref 16, pairs of Gaussian spots 6 pixels apart lose the left spot where the right one lies in its leading half, in 62 to 77 of 138 pairs per guard of a sweep of centres from 1 to 23.5 pixels at three diameters, which is within one pair of the counts with a prime block taken from clean background. That sweep was run on the model only and is not a committed test. Lone spots at ref 16 are found at every guard.
    * - Tracks testbench stalls
      - Mode ``lost`` of ``make unit-tracks`` now holds the host until 38 frames have closed with no EOB entering the output FIFO, so each of its seeds reaches the count loss it tests. Modes ``stoplost`` and ``storewait`` still count their stall in frames from its start, so they reach a count loss only on some seeds. Their listed seeds pass (``stoplost`` 92, 39 frames behind, and ``storewait`` 62 and 64, 37 and 38 behind), but seeds 61, 63, 65 and 67 of ``storewait`` fall only 16 behind and seeds 91 and 94 of ``stoplost`` 19 and 18, and fail with "the host stall lost no counts". With the stall of mode ``lost`` all of them passed in a probe. Those modes were not changed.
    * - Register flow control
