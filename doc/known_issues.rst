@@ -13,7 +13,7 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +119.3 ps before placement and wires. A first run on 9cc1975 missed by -11.1 ps, because the registered linking figures held their counters in the cycle of the EOB push and so put the push on the counters' carry chains. The figures are now captured at the push instead. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +168.3 ps before placement and wires. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
@@ -28,9 +28,8 @@ Missed targets and checks not run
      - ``.ci/run`` took 30.0 minutes (1,797 s) on a clean clone of 41f8ceb with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running four layouts, a soak and two link measurements at the same time. Its ``make mutants`` ran 43 rows (40 killed, 2 proved equivalent, 1 waived), and ``make coverage`` gave 98.7% of lines and 99.2% of branches with all 27 cover points. The release before took 21.3 minutes (1,275 s) on an otherwise idle machine. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
-   * - Linking time margin
-     - The first linking of a run, with about 8,159 one-point tracks, is the longest. In ``make measure-linktime`` it takes 362,295 cycles at the reset radii (r1 6 pixels, rb 20 pixels) and 407,675 cycles at the largest legal radii (r1 7.5 pixels, rb 24 pixels), which misses the specification's limit of 400,000 by 7,675 cycles. The difference is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late, every record matches the model and the next linking takes 183,582 cycles. Linkings with 8,172 to 8,192 live tracks take 181,228 to 183,582 cycles at these radii. Each search lane keeps seven jobs in flight, which brings the lane to 43,144 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells (on an earlier design). r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured. The figures before the block outputs were registered were 361,677 and 407,391 cycles.
-
+   * - Linking time at the largest radii
+     - The first linking of a run, in which nearly every track is a one-point track, is the longest. At the largest legal radii (r1 7.5 pixels, rb 24 pixels) it misses the specification's limit of 400,000 cycles on every one of the five scene seeds of ``make measure-linktime``, with 409,554 to 412,391 cycles and 8,185 to 8,192 one-point tracks. The worst, 412,391 cycles on seed ``link_time_turntable_b``, is 12,391 over the limit. The difference from the reset radii is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late and every record matches the model. Later linkings, with 8,183 to 8,192 live tracks, take 181,435 to 186,554 cycles at these radii. At the reset radii (r1 6 pixels, rb 20 pixels) the first linking takes 363,710 cycles on the first seed. Each search lane keeps seven jobs in flight, which brings the lane to 43,144 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells (on an earlier design). r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured.
 Behaviour to be aware of
 ------------------------
 

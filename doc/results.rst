@@ -17,12 +17,12 @@ Results
      - Outcome
    * - Fit precision
      - 99.9% of fits within 1/32 pixel of the float64 estimator
-     - 100.000% of 38,720 fits, worst error 0.0229 pixel
+     - 100.000% of 38,966 fits, worst error 0.0229 pixel
      - ``measure-fit-precision``
      - met
    * - Fit accuracy
      - RMS error under 0.05 pixel
-     - 0.0131 pixel over 25,887 fits
+     - 0.0131 pixel over 25,938 fits
      - ``measure-fit-accuracy``
      - met
    * - Fit against ``curve_fit``
@@ -42,12 +42,12 @@ Results
      - measured
    * - Linking time, r1 6 and rb 20 pixels
      - at most 400,000 cycles a frame
-     - 362,295 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 163,754 to 165,764 with 8,172 to 8,192 live tracks
+     - 363,710 cycles in the longest linking (the first of the run, 8,185 one-point tracks), 164,015 to 166,450 with 8,192 live tracks
      - ``measure-linktime``
      - met
    * - Linking time, r1 7.5 and rb 24 pixels
      - at most 400,000 cycles a frame
-     - 407,675 cycles in the longest linking (the first of the run, 8,159 one-point tracks), 181,228 to 183,582 with 8,172 to 8,192 live tracks
+     - 412,391 cycles in the worst first linking of five scene seeds (8,192 one-point tracks), 409,554 to 412,391 over the seeds, and 181,435 to 186,554 with 8,183 to 8,192 live tracks
      - ``measure-linktime``
      - missed
 
@@ -101,12 +101,12 @@ Fit precision
 
 The fit scenes move slowly and uniformly. Every stored particle leaves as a TRK or NEW record in the batch of its own frame. Each TRK and NEW record is placed on the detected peak of its frame in the model's peak list, which is the one peak pixel within half a pixel of the record on both axes. The record is then compared with the float64 three-point Gaussian estimate on the same five black-subtracted pixels. A fit meets the target when both of its coordinates are within 1/32 pixel of the estimate. Saturated and border peaks are left out, and a record that cannot be placed on exactly one peak fails the measurement.
 
-The RTL sent 39,057 TRK and NEW records for frames 0 to 4, one for every peak of those frames. 337 of them lie on a saturated or border peak and the other 38,720 were measured.
+The RTL sent 39,348 TRK and NEW records for frames 0 to 4, one for every peak of those frames. 382 of them lie on a saturated or border peak and the other 38,966 were measured.
 
 =================================  =================
 Figure                             Value
 =================================  =================
-Fits within 1/32 pixel             38,720 (100.000%)
+Fits within 1/32 pixel             38,966 (100.000%)
 Fits outside                       0
 Worst error on one axis            0.0229 pixel
 Records not placed on a peak       0
@@ -117,7 +117,7 @@ Fit accuracy
 
 Each TRK and NEW record without the fallback flag is matched with the nearest ground-truth particle of its frame within 1.5 pixels. The figure is the root mean square of the distance between record and particle, over both axes together. A record with no particle within 1.5 pixels fails the measurement.
 
-The RTL sent 26,146 TRK and NEW records. 259 of them carry the fallback flag, and each of the other 25,887 lies within 1.5 pixels of a particle.
+The RTL sent 26,200 TRK and NEW records. 262 of them carry the fallback flag, and each of the other 25,938 lies within 1.5 pixels of a particle.
 
 =================================  =================
 Figure                             Value
@@ -171,7 +171,7 @@ Linking time
 
 With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking is judged, the update pass of the run's first frame and linking 0 included. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the model's live tracks at the start of the linking, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
 
-``make measure-linktime`` runs two cases on the same scene, ``link_time_rotating`` with r1 and rb at their reset values (6 and 20 pixels) and ``link_time_rotating_max_radii`` with both at their largest legal values (7.5 and 24 pixels). r2 stays at 2.5 pixels in both. The script prints one line per linking and a verdict for each case, and it fails when a linking of either case is over the limit. For each linking over the limit it also prints whether the batch was late, its late END records and link drops, and the cycles of the next linking.
+``make measure-linktime`` runs ``link_time_rotating`` with r1 and rb at their reset values (6 and 20 pixels), and the same condition with both at their largest legal values (7.5 and 24 pixels) on five scene seeds: ``link_time_rotating_max_radii`` on the seed of the first case, and ``link_time_rotating_max_radii_b`` to ``_e`` on seeds ``link_time_turntable_b`` to ``link_time_turntable_e``. Every scene is a full frame of 8,192 particles at 0.00625 particles per pixel in a rotating flow, and r2 stays at 2.5 pixels. The script runs three cases at a time, prints one line per linking and a verdict for each case, and closes with the worst first linking over the five seeds at the largest radii. It fails when any linking of any case is over the limit, and when a case cannot run or its figures cannot be read. For each linking over the limit it also prints whether the batch was late, its late END records and link drops, and the cycles of the next linking.
 
 At r1 6 and rb 20 pixels the case meets the limit.
 
@@ -179,33 +179,42 @@ At r1 6 and rb 20 pixels the case meets the limit.
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  21,522   0        0          21,520   0            21,918       8,159
-0           362,295  323,981  16,664     21,647   8,159        362,691      339
-1           165,764  127,591  16,629     21,541   8,172        166,160      238
-2           165,351  126,855  16,667     21,826   8,192        165,733      242
-3           164,954  126,677  16,639     21,635   8,192        165,366      215
-4           163,754  125,539  16,615     21,597   8,192        164,136      202
-5           163,910  125,565  16,613     21,729   8,192        164,304      209
+first pass  21,604   0        0          21,602   0            22,000       8,185
+0           363,710  325,295  16,709     21,703   8,185        364,107      326
+1           166,450  128,139  16,652     21,656   8,192        166,832      239
+2           164,991  126,489  16,633     21,866   8,192        165,373      229
+3           165,749  127,423  16,609     21,714   8,192        166,131      205
+4           164,015  125,785  16,599     21,628   8,192        164,397      195
+5           164,065  125,765  16,599     21,698   8,192        164,447      195
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 362,295 cycles. All of its 8,159 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than in the release before, because each search lane now holds seven jobs in flight instead of twelve, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 363,710 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than with twelve jobs in flight per search lane, because each lane holds seven, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 on an earlier design but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
-At r1 7.5 and rb 24 pixels linking 0 misses the limit.
+At r1 7.5 and rb 24 pixels the first linking of the run misses the limit on every seed.
+
+==================================  ============  ==========  =========================  ===========================
+Case (scene seed)                   First         One-point   Later linkings             Live tracks at their start
+                                    linking       tracks
+==================================  ============  ==========  =========================  ===========================
+``link_time_rotating_max_radii``    409,554       8,185       181,435 to 184,199         8,192
+``link_time_rotating_max_radii_b``  412,391       8,192       182,781 to 186,150         8,192
+``link_time_rotating_max_radii_c``  411,924       8,192       182,191 to 185,936         8,183 to 8,192
+``link_time_rotating_max_radii_d``  410,596       8,192       181,490 to 185,546         8,192
+``link_time_rotating_max_radii_e``  411,740       8,192       183,176 to 186,554         8,192
+==================================  ============  ==========  =========================  ===========================
+
+The worst first linking is 412,391 cycles (seed ``link_time_turntable_b``), 12,391 over the specification's limit of 400,000, so ``make measure-linktime`` fails. On the first seed the linking splits as below.
 
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  21,522   0        0          21,520   0            21,918       8,159
-0           407,675  369,365  16,662     21,645   8,159        408,071      337
-1           183,582  145,413  16,624     21,542   8,172        183,978      233
-2           182,742  144,241  16,672     21,826   8,192        183,124      247
-3           181,812  143,529  16,639     21,641   8,192        182,224      215
-4           181,228  143,013  16,618     21,594   8,192        181,610      205
-5           181,439  143,095  16,612     21,729   8,192        181,833      208
+first pass  21,604   0        0          21,602   0            22,000       8,185
+0           409,554  371,143  16,708     21,700   8,185        409,950      325
+1           184,199  145,889  16,647     21,660   8,192        184,581      234
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-Linking 0 takes 407,675 cycles, 7,675 over the specification's limit of 400,000, so ``make measure-linktime`` fails. The whole increase over the reset radii is in the claim rounds (369,365 cycles against 323,981), because every one of its tracks is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. Its batch has no late bit, no late END record and no link drop, and every record matches the model. Linking 1 takes 183,582 cycles. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 181,228 to 183,582 cycles.
+The whole increase over the reset radii is in the claim rounds (371,143 cycles against 325,295 on the same scene), because every track of the first linking is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The first linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. On every seed its batch has no late bit, no late END record and no link drop, and every record matches the model. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 181,435 to 186,554 cycles over the five seeds. The scenes hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those four linkings run with exactly 8,192 one-point tracks.
 
 False peaks at a wall and a glare band
 --------------------------------------
@@ -218,10 +227,10 @@ Frame  Particles  Clean missed  Clean false  at edge  Lit missed  Lit false  at 
     0         32             0            4        4          12          0        0           0          0
     1         32             0            3        3          12          0        0           0          0
     2         32             0            5        5          11          2        2           0          0
-    3         35             0            2        2          14          1        1           0          0
-    4         35             1            2        2          14          0        0           0          0
-    5         35             1            3        3          15          2        2           0          0
-Total        201             2           19       19          78          5        5           0          0
+    3         35             0            3        3          14          2        2           0          0
+    4         35             0            2        2          13          1        1           0          0
+    5         35             0            3        3          14          2        2           0          0
+Total        201             0           20       20          76          7        7           0          0
 =====  =========  ============  ===========  =======  ==========  =========  =======  ==========  =========
 
-Every false peak of both scenes lies at the frame edge, and none is found near the wall or the glare band. Note that the lit scene misses far more particles, 78 against 2 in the clean scene. Most of them lie right of the wall, where its shot noise raises the deviation and with it the threshold.
+Every false peak of both scenes lies at the frame edge, and none is found near the wall or the glare band. Note that the lit scene misses far more particles, 76 against none in the clean scene. Most of them lie right of the wall, where its shot noise raises the deviation and with it the threshold.

@@ -18,7 +18,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 
 - Four pixels a clock with no blanking needed. `o_pix_tready` is high outside reset, and malformed lines and frames are counted and resynchronised on the next start of frame.
 - Black-level subtraction, saturation flag and 3-row column sums from two line buffers. The last row of a frame is evaluated by a zero row that may overlap the next frame.
-- Four-lane censored CFAR with leading and lagging half-windows, a censored prime block at each row start, re-priming after 9 censored cells, edge select and a 3x3 local maximum with a raster tie rule. Results depend only on the pixels, never on stalls.
+- Four-lane censored CFAR with leading and lagging half-windows, a prime block at each row start taken from the darkest of its first four beats, re-priming after 9 censored cells, edge select and a 3x3 local maximum with a raster tie rule. Results depend only on the pixels, never on stalls.
 - Three-point Gaussian fit in x and y from a log2 table with interpolation, one shared radix-4 divider, and a flagged centroid fallback for saturated and border peaks. The 8,193rd and later peaks of a frame are dropped and counted.
 - A ring of four frame stores with 16x16-pixel bin lists, two open bin rows, walks clipped to the geometry, and read ports that serve frames k+1 and k+2 in the same cycle.
 - Every detected particle that no track takes starts a one-point track and leaves as NEW in the batch of its own frame, so TRK, NEW and END records of a frame share one batch and every frame's accounting closes in it.
@@ -58,18 +58,18 @@ make lint test elab mutants coverage formal
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Fit precision | 99.9% within 1/32 pixel of the float64 estimator | 100.000% of 38,720 fits, worst 0.0229 pixel | `measure-fit-precision` |
-| Fit accuracy | RMS under 0.05 pixel | 0.0131 pixel over 25,887 fits | `measure-fit-accuracy` |
+| Fit precision | 99.9% within 1/32 pixel of the float64 estimator | 100.000% of 38,966 fits, worst 0.0229 pixel | `measure-fit-precision` |
+| Fit accuracy | RMS under 0.05 pixel | 0.0131 pixel over 25,938 fits | `measure-fit-accuracy` |
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 362,295 cycles in the worst linking (the first of the run, 8,159 one-point tracks), 163,754 to 165,764 with 8,172 to 8,192 live tracks | `measure-linktime` |
-| Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | missed: 407,675 cycles in the first linking of the run (8,159 one-point tracks), which still ends before its deadline; 181,228 to 183,582 with 8,172 to 8,192 live tracks | `measure-linktime` |
-| SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,701 array bits) | `synth` |
+| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 363,710 cycles in the worst linking (the first of the run, 8,185 one-point tracks), 164,015 to 166,450 with 8,192 live tracks | `measure-linktime` |
+| Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | missed: the first linking of the run takes 409,554 to 412,391 cycles on five scene seeds (8,185 to 8,192 one-point tracks), worst 412,391, and still ends before its deadline; 181,435 to 186,554 with 8,183 to 8,192 live tracks | `measure-linktime` |
+| SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,729 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +119.3 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | +168.3 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_fit` and `apv_assign` routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` (+123.3 ps setup, -7.8 ps hold after global route) and `apv_detect` (+218.6 ps, +11.2 ps) stopped in detailed route; `apv_tracks` +53.4 ps setup and +20.9 ps hold after global route, not routed; the search lane, `apv_search` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 209,261 standard cells and 37,286 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 211,732 standard cells and 37,981 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
