@@ -128,6 +128,8 @@ module apv_tracks_seq
   logic        [ FRAME_W-1:0] latest_r;
   logic        [ FRAME_W-1:0] latest_nxt;
   logic        [ FRAME_W-1:0] distance_r;
+  logic        [ FRAME_W-1:0] distance_nxt;
+  logic                       advance;
   logic                       close_seen_r;
   logic        [  SLOT_W-1:0] close_slot_r;
   logic                       late_r;
@@ -247,6 +249,7 @@ module apv_tracks_seq
     first_due_nxt = first_due_r;
     first_nxt = first_r;
     next_k_nxt = next_k_r;
+    advance = 1'b0;
     latest_nxt = latest_r;
     late_nxt = late_r;
     skipped_nxt = skipped_r;
@@ -524,6 +527,7 @@ module apv_tracks_seq
             first_due_nxt = 1'b0;
           end else begin
             next_k_nxt = next_k_r + 1'b1;
+            advance = 1'b1;
             if (stop_r) begin
               first_due_nxt = 1'b1;
             end
@@ -543,6 +547,21 @@ module apv_tracks_seq
       late_nxt = 1'b1;
       claim_start_nxt = 1'b0;
       state_nxt = SEQ_DRAIN;
+    end
+  end
+
+  // Step the frame distance from its own register. Frames close in number order, so a close adds
+  // one and the end of a linking takes one away. This keeps the search idle input, which ends a
+  // linking, off the subtractor of the two frame numbers.
+  always_comb begin
+    if (close_seen_r && !started_r) begin
+      distance_nxt = '0;
+    end else if (close_seen_r && !advance) begin
+      distance_nxt = distance_r + 1'b1;
+    end else if (advance && !close_seen_r) begin
+      distance_nxt = distance_r - 1'b1;
+    end else begin
+      distance_nxt = distance_r;
     end
   end
 
@@ -592,7 +611,7 @@ module apv_tracks_seq
       first_r <= first_nxt;
       next_k_r <= next_k_nxt;
       latest_r <= latest_nxt;
-      distance_r <= latest_nxt - next_k_nxt;
+      distance_r <= distance_nxt;
       close_seen_r <= i_close_valid;
       close_slot_r <= i_close_slot;
       late_r <= late_nxt;
