@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 8e0b72f, which is this release's, each by its own make target, one after another. Every figure but the linking time is the same as in the release before, because the cell count reductions of that release change no record. The linking times and both link correctness figures were measured again on the RTL of commit 610b55d, which sends every output of a hardened block from a flop and adds a few cycles to a linking. The link correctness figures came out the same as before, link for link.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again.
 
 Results
 -------
@@ -27,17 +27,17 @@ Results
      - met
    * - Fit against ``curve_fit``
      - every fit within 1/16 pixel per axis
-     - 25,717 of 25,717 fits, worst difference 0.0330 pixel
+     - 25,764 of 25,764 fits, worst difference 0.0330 pixel
      - ``measure-fit-scipy``
      - passed
    * - Link correctness, 10 pixels a frame
      - at least 99% of links correct
-     - 99.638% of 132,322 links (99.366% against ``truth.npz`` alone)
+     - 99.631% of 132,762 links (99.348% against ``truth.npz`` alone)
      - ``measure-link``
      - met
    * - Link correctness, 20 pixels a frame
      - for information
-     - 96.684% of 127,501 links
+     - 96.680% of 127,934 links
      - ``measure-link-20``
      - measured
    * - Linking time, r1 6 and rb 20 pixels
@@ -62,39 +62,23 @@ You run a measurement with its make target::
 
 The target builds the testbench in ``$(BUILD)/sim`` when it is out of date, writes the scene into ``$(BUILD)/measure/<case>``, runs the reference model and then runs the testbench with ``+dump_records``. The script reports progress while the simulation runs and then prints its figure against the target. It exits non-zero when the figure misses the target or when the measurement cannot run. A simulation that fails is never a pass, so the script then prints the figure of the records received so far as partial and fails. ``make measure`` runs all six targets one after another.
 
-Note that the targets share the testbench binary of their build folder. Do not run two of them at once on one folder, because each may rebuild it.
+Note that the targets share the testbench binary of their build folder, so build it first (``make sim``) before you start several of them at once.
 
-=========================  ================================  ========
-Make target                Case                              Run time
-=========================  ================================  ========
-``measure-fit-precision``  ``fit_precision``                 2.5 min
-``measure-fit-accuracy``   ``fit_accuracy``                  2.5 min
-``measure-fit-scipy``      ``fit_accuracy``                  3.5 min
-``measure-link``           ``link_correct_vortex_10``        6.5 min
-``measure-link-20``        ``link_correct_vortex_20``        7 min
-``measure-linktime``       ``link_time_rotating``            8.5 min
+=========================  ====================================  ========
+Make target                Case                                  Run time
+=========================  ====================================  ========
+``measure-fit-precision``  ``fit_precision``                     2.5 min
+``measure-fit-accuracy``   ``fit_accuracy``                      2 min
+``measure-fit-scipy``      ``fit_accuracy``                      3 min
+``measure-link``           ``link_correct_vortex_10``            8 min
+``measure-link-20``        ``link_correct_vortex_20``            8 min
+``measure-linktime``       ``link_time_rotating``                7.5 min
                            ``link_time_rotating_max_radii``
-=========================  ================================  ========
+                           ``link_time_rotating_max_radii_b``
+                           to ``_e``
+=========================  ====================================  ========
 
-The run times are wall-clock times with the six targets running side by side on a lightly loaded eight-core machine, without the testbench build, which adds one to two minutes. On a busy machine they took up to five times as long. ``measure-linktime`` runs its two cases one after another, and its time was taken with the target running alone.
-
-Conditions
-----------
-
-The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The case ``link_time_rotating_max_radii`` also sets r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
-
-================================  ======  ===========================  =======  ============  ==========  =========
-Case                              Frames  Flow (pixels a frame)        Density  Diameter      Amplitude   Noise
-================================  ======  ===========================  =======  ============  ==========  =========
-``fit_precision``                 6       uniform, (0.61, 0.37)        0.006    2 to 5        40 to 950   yes
-``fit_accuracy``                  6       uniform, (0.43, 0.29)        0.004    2.5 to 4      50 to 900   none
-``link_correct_vortex_10``        22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4      150 to 800  yes
-``link_correct_vortex_20``        22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4      150 to 800  yes
-``link_time_rotating``            8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
-``link_time_rotating_max_radii``  8       rotation, 0 to 20            0.00625  2.5 to 4      150 to 800  yes
-================================  ======  ===========================  =======  ============  ==========  =========
-
-Density is in particles per pixel and diameter in pixels. Noise means shot and read noise. The vortex of ``link_correct_vortex_10`` and ``link_correct_vortex_20`` is centred on the frame and has a core radius of 128 pixels, and the link correctness figure depends on both.
+The run times are wall-clock times on an eight-core machine that was running two layouts at the same time, without the testbench build, which adds one to two minutes. ``measure-linktime`` runs its six cases three at a time. Do not run ``measure-fit-accuracy`` and ``measure-fit-scipy`` at once on one build folder, because both write the folder of ``fit_accuracy``.
 
 Fit precision
 -------------
@@ -135,14 +119,14 @@ This check does not use the reference model. For each TRK and NEW record of the 
 
 The tolerance is set by the errors that both methods are expected to have. On noise-free spots of this size the three-point estimator is within 0.02 pixel of the true centre, because the pixel codes are integers, and the record adds up to 1/64 pixel of rounding and the error of the log table. A least-squares fit over 49 pixels is within about 0.01 pixel. A record more than 1/16 pixel from ``curve_fit`` therefore points to a fault in the fitter, such as a wrong pixel, axis, sign or quotient. Finer errors are left to the precision measurement.
 
-Of the 25,887 unflagged records, the 25,717 whose 7 x 7 window lies inside the frame were fitted, and every fit converged.
+Of the 25,938 unflagged records, the 25,764 whose 7 x 7 window lies inside the frame were fitted, and every fit converged.
 
 =================================  =================
 Figure                             Value
 =================================  =================
-Records within 1/16 pixel          25,717 of 25,717
+Records within 1/16 pixel          25,764 of 25,764
 Worst difference on one axis       0.0330 pixel
-RMS difference per axis            0.0091 pixel
+RMS difference per axis            0.0092 pixel
 =================================  =================
 
 Link correctness
@@ -155,16 +139,16 @@ The particles are rebuilt from the case file, checked against ``truth.npz`` and 
 ================================================  =================  =================
 Figure                                            10 pixels a frame  20 pixels a frame
 ================================================  =================  =================
-Links                                             132,322            127,501
-Correct                                           131,843 (99.638%)  123,273 (96.684%)
-Wrong                                             479                4,228
-Wrong, with a point that names no particle        290                281
-Links across a coasting gap                       65                 503
-Correct links across a coasting gap               63                 84
-Correct against ``truth.npz`` alone               99.366%            96.431%
+Links                                             132,762            127,934
+Correct                                           132,272 (99.631%)  123,687 (96.680%)
+Wrong                                             490                4,247
+Wrong, with a point that names no particle        304                302
+Links across a coasting gap                       47                 466
+Correct links across a coasting gap               45                 46
+Correct against ``truth.npz`` alone               99.348%            96.416%
 ================================================  =================  =================
 
-At both speeds every point that names no particle lies within 1.5 pixels of the frame edge, where the fit of a spot that the edge cuts is far from its centre. At 10 pixels a frame the wrong links are spread over the run, from 8 to 35 a frame. A one-point track links only to a particle whose straight continuation is confirmed in the frame after, so the first links of a track are about as reliable as the later ones.
+At both speeds every point that names no particle lies within 1.5 pixels of the frame edge, where the fit of a spot that the edge cuts is far from its centre. At 10 pixels a frame the wrong links are spread over the run, from 8 to 36 a frame. A one-point track links only to a particle whose straight continuation is confirmed in the frame after, so the first links of a track are about as reliable as the later ones.
 
 Linking time
 ------------

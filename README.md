@@ -60,9 +60,9 @@ make lint test elab mutants coverage formal
 |---|---|---|---|
 | Fit precision | 99.9% within 1/32 pixel of the float64 estimator | 100.000% of 38,966 fits, worst 0.0229 pixel | `measure-fit-precision` |
 | Fit accuracy | RMS under 0.05 pixel | 0.0131 pixel over 25,938 fits | `measure-fit-accuracy` |
-| Fit against SciPy `curve_fit` | within 1/16 pixel | 25,717 of 25,717 fits, worst 0.0330 pixel | `measure-fit-scipy` |
-| Link correctness, 10 pixels a frame | at least 99% | 99.638% of 132,322 links (99.366% against the ground truth file alone) | `measure-link` |
-| Link correctness, 20 pixels a frame | for information | 96.684% of 127,501 links | `measure-link-20` |
+| Fit against SciPy `curve_fit` | within 1/16 pixel | 25,764 of 25,764 fits, worst 0.0330 pixel | `measure-fit-scipy` |
+| Link correctness, 10 pixels a frame | at least 99% | 99.631% of 132,762 links (99.348% against the ground truth file alone) | `measure-link` |
+| Link correctness, 20 pixels a frame | for information | 96.680% of 127,934 links | `measure-link-20` |
 | Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 363,710 cycles in the worst linking (the first of the run, 8,185 one-point tracks), 164,015 to 166,450 with 8,192 live tracks | `measure-linktime` |
 | Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | missed: the first linking of the run takes 409,554 to 412,391 cycles on five scene seeds (8,185 to 8,192 one-point tracks), worst 412,391, and still ends before its deadline; 181,435 to 186,554 with 8,183 to 8,192 live tracks | `measure-linktime` |
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,729 array bits) | `synth` |
