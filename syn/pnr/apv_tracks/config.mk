@@ -16,3 +16,7 @@ export RTLMP_FENCE_LX = 25
 export RTLMP_FENCE_LY = 25
 export RTLMP_FENCE_UX = 256
 export RTLMP_FENCE_UY = 256
+
+# Repair hold at clock tree synthesis and after global route to 10 ps above zero. The layout of
+# 44cb774 had -1.8 ps of hold after global route at the address pins of a track table macro.
+export HOLD_SLACK_MARGIN = 10
