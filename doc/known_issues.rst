@@ -84,7 +84,7 @@ Weaknesses found
    * - Mutant table order
      - The first mutant table was drawn and frozen before any run but committed after the first runs. It was committed unchanged.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on the netlist of 8e0b72f (208,071 cells), before the block outputs were registered, which also leaves reset from X in Icarus with every control output known. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1 and the routed ``apv_regs`` and ``apv_fit`` from e307865 pass three runs each, and ``apv_detect`` and ``apv_pstore`` pass on their netlists after global route. No routed netlist of ``apv_tracks``, ``apv_ingest`` (no unit testbench) or ``apv_search`` has been simulated, ``gls-routed`` does not link the lane macro of ``apv_search``, and the tracks modes added in this release (the late search idle, and the clear and read at the EOB push) have not run at gate level. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on the netlist of 8e0b72f (208,071 cells), before the block outputs were registered, which also leaves reset from X in Icarus with every control output known. It has not been run on the current RTL. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1 and the routed ``apv_regs`` and ``apv_fit`` from e307865 pass three runs each, the routed ``apv_detect`` from dc92796 passes 28, and ``apv_pstore`` passes on its netlist after global route. No routed netlist of ``apv_tracks``, ``apv_ingest`` (no unit testbench) or ``apv_search`` has been simulated, ``gls-routed`` does not link the lane macro of ``apv_search``, and the tracks modes added in this release (the late search idle, and the clear and read at the EOB push) have not run at gate level. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Registered search ready
      - ``apv_search`` registers its job ready from the lane readies and a spare flag of each lane, which is set while a lane will still have a free context after taking a job. A copy of the design without the spare flag passed ``make unit-search`` and took about the same number of cycles in its scenarios (for example 300,637 against 300,698), so no test depends on that path, and its linking time benefit was not shown. Two of the new assertions are true by construction and check little: ``a_ready_one_late`` of ``apv_search`` leaves the spare flag out, and ``a_perf_only_after_eob`` of ``apv_tracks_batch`` repeats the register it checks.
    * - Register file collisions
