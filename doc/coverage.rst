@@ -80,25 +80,25 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of e2f4a63, with the RTL of this release and 70 cases. The cases and the report took 772 s, side by side with the other CI targets.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of 89dc3a7, with 76 cases, side by side with the other CI targets.
 
 =========  ====================  =====================
 Unit       Lines                 Branches
 =========  ====================  =====================
 assign     213 of 213, 100.0%    60 of 60, 100.0%
-common     64 of 64, 100.0%      259 of 262, 98.9%
-detect     495 of 495, 100.0%    111 of 112, 99.1%
+common     75 of 75, 100.0%      258 of 258, 100.0%
+detect     498 of 498, 100.0%    122 of 122, 100.0%
 fit        384 of 390, 98.5%     101 of 102, 99.0%
 ingest     230 of 230, 100.0%    74 of 74, 100.0%
-pstore     293 of 293, 100.0%    72 of 72, 100.0%
-regs       209 of 245, 85.3%     52 of 56, 92.9%
-search     696 of 701, 99.3%     214 of 216, 99.1%
+pstore     283 of 283, 100.0%    68 of 68, 100.0%
+regs       211 of 247, 85.4%     52 of 56, 92.9%
+search     742 of 747, 99.3%     226 of 228, 99.1%
 top        9 of 9, 100.0%        0 of 0
-tracks     993 of 993, 100.0%    297 of 300, 99.0%
-total      3586 of 3633, 98.7%   1240 of 1254, 98.9%
+tracks     1,091 of 1,091, 100.0%  327 of 330, 99.1%
+total      3,736 of 3,783, 98.8%   1,288 of 1,298, 99.2%
 =========  ====================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 96.1% (767 of 798). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 8, for ``c_walk_cut``, 18, for ``c_first_frame_after_stop``, and 28, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below. The one missed branch of ``apv_detect`` is the arm of the window line that clears a place behind the next row's first beats while the line drains (``apv_detect_line``), which only the detect unit testbench reaches.
+Both totals meet the 90% target, and the statement blocks reach 96.0% (790 of 823). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 9, for ``c_walk_cut``, 19, for ``c_first_frame_after_stop``, and 31, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
@@ -127,14 +127,13 @@ of a slot (three lines)            ``if`` line and the two lines of its body are
 Misses
 ------
 
-The 49 missed lines and 13 missed branches fall into three groups.
+The 47 missed lines and 10 missed branches fall into three groups.
 
 Not measurable with Verilator 5.052. A branch whose body returns from a function is never counted, and neither is a ``case`` item that returns. This was checked on a small module in which the same function written with a result variable counts correctly. It accounts for the correction functions and the read multiplexer of ``apv_regs``, the position clamp of ``apv_fit`` and the row width function of ``apv_search_step``. The cases ``illegal_register_values`` and ``register_map_access`` write illegal values and read registers back, and they pass, but the figure cannot show which arms they took. These lines are counted as misses rather than excluded.
 
 Paths that no case reaches yet:
 
 - A fallback peak or a stop entry that reaches the fitter while its job slot is busy (``apv_fit``, the ``else`` arms of ``job_free``).
-- A search job whose rank is at or above the candidate count of its track (``apv_search_step``), and a search box that ends on its last bin row (``CTX_DRAIN``).
-- A skid buffer holding an entry for a second cycle (``apv_skid``, three of its instances).
+- A search box that ends on its last bin row (``apv_search_step``, ``CTX_DRAIN``).
 
 Saturation that only a very long run reaches: the 32-bit STAT counters, the 32-bit linking cycle counters and a track age of 4,095 frames. The age can be reached by a case of about 4,100 small frames. The counters would need a way to preload them, which the RTL does not have. ``make unit-regs`` reaches counter saturation by forcing the counter register of ``apv_regs``, outside the coverage build.

@@ -25,7 +25,7 @@ Missed targets and checks not run
 
        The gate-level runs of ``apv_detect`` and ``apv_pstore`` used their netlists after global route and pass (``make gls-routed`` with ``GLS_ROUTED_NETLIST``), so no routed netlist of either has been simulated.
    * - CI run time
-     - ``.ci/run`` took 30.0 minutes (1,797 s) on a clean clone of 41f8ceb with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running four layouts, a soak and two link measurements at the same time. Its ``make mutants`` ran 43 rows (40 killed, 2 proved equivalent, 1 waived), and ``make coverage`` gave 98.7% of lines and 99.2% of branches with all 27 cover points. The release before took 21.3 minutes (1,275 s) on an otherwise idle machine. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
+     - ``.ci/run`` took 12.5 minutes on a clean clone of 89dc3a7 with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of ``apv_tracks`` on 6 threads and the global route of the search lane at the same time. Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time at the largest radii
