@@ -8,8 +8,7 @@ include $(APV_BLOCK_DIR)/../asap7.mk
 export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 # Size the die at 60% over macros and cells. At 45% the die was 277 um square, and its detailed route
-# took more than 24 GB in its second iteration and was stopped by the system, since the router's
-# memory grows with the die area.
+# took more than 24 GB in its second iteration, since the router's memory grows with the die area.
 export CORE_UTILIZATION = 60
 
 # Keep the macros 12 um inside the die edge. The macro placer put three table macros against the left
