@@ -17,13 +17,9 @@ Missed targets and checks not run
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
-       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_fit`` (e307865) and ``apv_assign`` (32023d1, whose RTL is unchanged since) are routed with no DRC violation and no negative slack at either corner. The routed netlists of ``apv_regs``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). ``apv_ingest`` has +2.9 ps of hold at the fast corner.
-       - ``apv_pstore`` (2e2470d) now has a die sized to its macros, with the macros in facing columns, and 11,209 tap and end cap cells instead of 38,172. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers, not the few hundred aimed at. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of the session. A hold margin of 10 ps is set for the next run but was not laid out. Its first run of this floorplan (ef0f927), with one clock tree over macros and flops, needed 1,039 hold buffers at clock tree synthesis and was stopped in global route.
-       - ``apv_detect`` (e307865) had +218.6 ps of setup and +11.2 ps of hold after global route, with no hold buffer. The first iteration of detailed route took 42 minutes on 3 threads at a peak of 12.4 GB and left 10,179 violations, and the run was stopped in the second to leave the memory to ``apv_pstore``. The two detailed routes cannot run together on the machine's 24 GB, and each needs more than two hours.
-       - ``apv_tracks`` (7f74a32), with every output leaving from a flop, had +82.4 ps of setup after clock tree synthesis (from -216.4 ps before) and +53.4 ps of setup and +20.9 ps of hold after global route. It was run only to global route for want of time.
-       - The search lane has +249.0 ps of setup at the floorplan with its outputs from flops and has not been laid out since. ``apv_search`` and the top have not been run, because they read the abstracts of the lane and of every block.
-
-       The gate-level runs of ``apv_detect`` and ``apv_pstore`` used their netlists after global route and pass (``make gls-routed`` with ``GLS_ROUTED_NETLIST``), so no routed netlist of either has been simulated.
+       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1) and ``apv_tracks`` (44cb774) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). That of ``apv_tracks`` has not been simulated. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
+       - ``apv_pstore`` (2e2470d) has a die sized to its macros, with the macros in facing columns. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of its session. A hold margin of 10 ps is set for the next run but was not laid out. Its RTL is unchanged since.
+       - The search lane (18e0564) has +146.5 ps of setup and +22.3 ps of hold after global route. Its detailed route was not run, because the detailed route of ``apv_tracks`` took 21 GB and only one such route fits in the machine's memory. ``apv_search`` and the top have not been run, because they read the abstracts of the lane and of every block.
    * - CI run time
      - ``.ci/run`` took 12.5 minutes on a clean clone of 89dc3a7 with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of ``apv_tracks`` on 6 threads and the global route of the search lane at the same time. Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
