@@ -736,9 +736,9 @@ module apv_tracks_seq
   logic         [ FRAME_W-1:0] record_frame_r [RECORDS];
   run_end_cfg_t                record_cfg_r   [RECORDS];
   logic         [RECORD_W-1:0] record_entry;
-  logic         [RECORD_W-1:0] stop_entry_r;
   logic                        stop_start_r;
   logic         [ FRAME_W-1:0] stop_frame_r;
+  logic         [RECORD_W-1:0] stop_entry;
 
   assign record_entry = i_desc[close_slot_r].frame[RECORD_W-1:0];
 
@@ -770,16 +770,17 @@ module apv_tracks_seq
 
   always_ff @(posedge i_clk) begin
     stop_frame_r <= next_k_r;
-    stop_entry_r <= next_k_r[RECORD_W-1:0];
   end
+
+  assign stop_entry = stop_frame_r[RECORD_W-1:0];
 
   a_stop_cfg_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stop_start_r && record_valid_r[stop_entry_r] &&
-      (record_frame_r[stop_entry_r] == stop_frame_r) |->
-      (ctx_r.width == record_cfg_r[stop_entry_r].width) &&
-      (ctx_r.height == record_cfg_r[stop_entry_r].height) &&
-      (gap_limit_r == record_cfg_r[stop_entry_r].gap))
+      stop_start_r && record_valid_r[stop_entry] &&
+      (record_frame_r[stop_entry] == stop_frame_r) |->
+      (ctx_r.width == record_cfg_r[stop_entry].width) &&
+      (ctx_r.height == record_cfg_r[stop_entry].height) &&
+      (gap_limit_r == record_cfg_r[stop_entry].gap))
   else
     $error(
         "apv_tracks_seq stop linking of frame %0d started with another frame's geometry or gap",
