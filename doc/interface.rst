@@ -146,48 +146,48 @@ Registers
 
 Addresses are byte offsets. Unmapped addresses read as zero and answer SLVERR; writes to them are ignored and answer SLVERR. Every mapped access answers OKAY. A write applies only the bytes whose ``wstrb`` bit is set. A write to a read-only register is ignored and answers OKAY. Address bits 1:0 are ignored. A write takes effect in the cycle in which both its address and its data have been accepted, and ``BVALID`` rises in the next cycle. A read accepted in that same cycle returns the value before the write, and a read accepted in any later cycle returns the written value. A counter read in the same cycle as its event returns the count before the event. Bits outside the listed fields read as zero, and writes to them are ignored.
 
-=======  ================  ======  ===============================================
-Offset   Name              Access  Contents
-=======  ================  ======  ===============================================
-0x00     ``ID``            RO      0x41505610: 31:8 "APV", 7:4 major and 3:0 minor
-                                   version (1.0)
-0x04     ``CTRL``          RW      bit 0 run (reset 0)
-0x08     ``GEOM0``         RW      10:0 width (1280, or MAX_WIDTH if smaller),
-                                   26:16 height (1024, or MAX_HEIGHT if smaller)
-0x0C     ``GEOM1``         RW      9:0 black level (64)
-0x10     ``DETECT0``       RW      0 ref (1 means 16 cells, 0 means 8; reset 1),
-                                   5:4 guard (2), 25:16 min_amp (24)
-0x14     ``DETECT1``       RW      6:0 censor (0x0C = 3.0), 14:8 edge (0x10 = 4.0),
-                                   22:16 k (0x14 = 6.0)
-0x18     ``LINK0``         RW      6:0 r1 (0x14 = 6.0), 14:8 r2 (0x0A = 2.5),
-                                   22:16 rb (0x22 = 20.0, at most 0x24 = 24.0)
-0x1C     ``LINK1``         RW      2:0 max_cand (4), 9:8 gap (1)
-0x20     ``IRQ_STATUS``    W1C     0 batch done, 1 drop, 2 late, 3 input error,
-                                   4 accounting lost
-0x24     ``IRQ_ENABLE``    RW      Same bits as ``IRQ_STATUS`` (reset 0)
-0x28     ``STAT_CLEAR``    WO      Writing 1 to bit 0 clears the STAT counters
-                                   and the LINK figures, reads as zero
-0x40     ``STAT_FRAMES``   RO      Frames processed, each counted when its first
-                                   line is complete, as it takes its number
-0x44     ``STAT_PEAKS``    RO      Peaks detected, stored or dropped
-0x48     ``STAT_TRACKS``   RO      Live tracks now
-0x4C     ``STAT_BORN``     RO      One-point tracks started (NEW records)
-0x50     ``STAT_ENDED``    RO      Tracks ended, every reason
-0x54     ``STAT_DROP_FIFO``  RO    Peaks dropped because the peak FIFO was full
-0x58     ``STAT_DROP_CAP``   RO    Peaks dropped after the 8,192th of a frame
-0x5C     ``STAT_DROP_LINK``  RO    Link drops, no free slot plus late
-0x60     ``STAT_DROP_TABLE`` RO    Particles that found no free track slot
-0x64     ``STAT_LATE``     RO      Tracks ended late
-0x68     ``STAT_INPUT_ERR``  RO    Malformed input events
-0x6C     ``STAT_DROP_LATE``  RO    Particles dropped by the late path
-0x70     ``LINK_CYCLES``   RO      Cycles of the last finished linking
-0x74     ``LINK_SEARCH``   RO      Cycles of its claim rounds, clearing included
-0x78     ``LINK_COAST``    RO      Cycles of its coast and end pass
-0x7C     ``LINK_UPDATE``   RO      Cycles of its update pass
-0x80     ``LINK_TRACKS``   RO      Live tracks at its start
-0x84     ``LINK_MAX``      RO      Largest ``LINK_CYCLES`` since the last clear
-0x88     ``STAT_ACCT_LOST``  RO    Batches whose frame counts were lost
-=======  ================  ======  ===============================================
+=======  ===================  ======  ================================================
+Offset   Name                 Access  Contents
+=======  ===================  ======  ================================================
+0x00     ``ID``               RO      0x41505610: 31:8 "APV", 7:4 major and 3:0 minor
+                                      version (1.0)
+0x04     ``CTRL``             RW      bit 0 run (reset 0)
+0x08     ``GEOM0``            RW      10:0 width (1280, or MAX_WIDTH if smaller),
+                                      26:16 height (1024, or MAX_HEIGHT if smaller)
+0x0C     ``GEOM1``            RW      9:0 black level (64)
+0x10     ``DETECT0``          RW      0 ref (1 means 16 cells, 0 means 8; reset 1),
+                                      5:4 guard (2), 25:16 min_amp (24)
+0x14     ``DETECT1``          RW      6:0 censor (0x0C = 3.0), 14:8 edge (0x10 = 4.0),
+                                      22:16 k (0x14 = 6.0)
+0x18     ``LINK0``            RW      6:0 r1 (0x14 = 6.0), 14:8 r2 (0x0A = 2.5),
+                                      22:16 rb (0x22 = 20.0, at most 0x24 = 24.0)
+0x1C     ``LINK1``            RW      2:0 max_cand (4), 9:8 gap (1)
+0x20     ``IRQ_STATUS``       W1C     0 batch done, 1 drop, 2 late, 3 input error,
+                                      4 accounting lost
+0x24     ``IRQ_ENABLE``       RW      Same bits as ``IRQ_STATUS`` (reset 0)
+0x28     ``STAT_CLEAR``       WO      Writing 1 to bit 0 clears the STAT counters
+                                      and the LINK figures, reads as zero
+0x40     ``STAT_FRAMES``      RO      Frames processed, each counted when its first
+                                      line is complete, as it takes its number
+0x44     ``STAT_PEAKS``       RO      Peaks detected, stored or dropped
+0x48     ``STAT_TRACKS``      RO      Live tracks now
+0x4C     ``STAT_BORN``        RO      One-point tracks started (NEW records)
+0x50     ``STAT_ENDED``       RO      Tracks ended, every reason
+0x54     ``STAT_DROP_FIFO``   RO      Peaks dropped because the peak FIFO was full
+0x58     ``STAT_DROP_CAP``    RO      Peaks dropped after the 8,192th of a frame
+0x5C     ``STAT_DROP_LINK``   RO      Link drops, no free slot plus late
+0x60     ``STAT_DROP_TABLE``  RO      Particles that found no free track slot
+0x64     ``STAT_LATE``        RO      Tracks ended late
+0x68     ``STAT_INPUT_ERR``   RO      Malformed input events
+0x6C     ``STAT_DROP_LATE``   RO      Particles dropped by the late path
+0x70     ``LINK_CYCLES``      RO      Cycles of the last finished linking
+0x74     ``LINK_SEARCH``      RO      Cycles of its claim rounds, clearing included
+0x78     ``LINK_COAST``       RO      Cycles of its coast and end pass
+0x7C     ``LINK_UPDATE``      RO      Cycles of its update pass
+0x80     ``LINK_TRACKS``      RO      Live tracks at its start
+0x84     ``LINK_MAX``         RO      Largest ``LINK_CYCLES`` since the last clear
+0x88     ``STAT_ACCT_LOST``   RO      Batches whose frame counts were lost
+=======  ===================  ======  ================================================
 
 Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by reset and by ``STAT_CLEAR``. ``STAT_TRACKS`` is not a counter but the number of live tracks, so ``STAT_CLEAR`` leaves it as it is. It follows a change of the track table within two cycles. Every counter includes the events of a batch by the time its EOB record leaves the block, so a host that reads the counters after taking an EOB sees at least the drops and ends that batch reports. An event in the same cycle as a clear is lost. The ``LINK`` figures describe the last linking that has finished, and the update pass of a run's first frame counts as a linking with no claim rounds and no coast and end pass. A linking runs from its start, when frame k+2 has closed and linking k-1 has finished, to the cycle its EOB record enters the output FIFO. Its figures are written into the ``LINK`` registers in the next cycle, so a read accepted from the second cycle after the EOB entered the FIFO returns them. The three phase figures leave out the abort drain, the stop pass and the closing of the batch, which count in ``LINK_CYCLES`` only. The figures hold at 0xFFFFFFFF. They are cleared by reset and ``STAT_CLEAR``, and a linking whose figures are written in the cycle of a clear is lost from them like a counter event. ``STAT_CLEAR`` leaves ``IRQ_STATUS`` as it is, so an event in the cycle of a clear still sets its status bit.
 

@@ -26,6 +26,7 @@ Missed targets and checks not run
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time at the largest radii
      - The first linking of a run, in which nearly every track is a one-point track, is the longest. At the largest legal radii (r1 7.5 pixels, rb 24 pixels) it misses the specification's limit of 400,000 cycles on every one of the five scene seeds of ``make measure-linktime``, with 409,554 to 412,391 cycles and 8,185 to 8,192 one-point tracks. The worst, 412,391 cycles on seed ``link_time_turntable_b``, is 12,391 over the limit. The difference from the reset radii is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late and every record matches the model. Later linkings, with 8,183 to 8,192 live tracks, take 181,435 to 186,554 cycles at these radii. At the reset radii (r1 6 pixels, rb 20 pixels) the first linking takes 363,710 cycles on the first seed. Each search lane keeps seven jobs in flight, which brings the lane to 43,144 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells (on an earlier design). r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured.
+
 Behaviour to be aware of
 ------------------------
 
@@ -94,7 +95,7 @@ Weaknesses found
    * - Soak scenes that go late
      - The scene generator's default blanking is meant to keep linking within its deadline. With about 130 noise peaks in a 64 x 24 frame and the default birth radius of 20 pixels, the first linking of a probe scene still went late. Such a scene is then compared by accounting only, so a soak run of this kind checks less than its profile suggests. The case ``row_tail_pauses``, with a particle at the end of nearly every row of a 96 x 48 frame, went late in the same way at the default blanking (its first linking took 7,148 cycles for 59 one-point tracks), so it sets a vertical blanking of 16,000 cycles.
    * - Detection near the row start
-     - Near the row start only the leading half of a test cell is valid (Arua-PTV processing, Threshold), so a bright cell in that half raises the threshold by about twice as much as further along the row, where it is averaged with the lagging half. The prime block no longer adds to this, but two cases remain in which the reference model misses a particle at the row start while it finds the same pattern 128 pixels along. At ref 8 with guard 0, a noise-free Gaussian spot of diameter 3 or 4 centred on a half pixel from x = 1.5 to 7.5 is missed, because its own flank lies in the leading half (14 spots of the sweep that ``make model-test`` runs at guards 1 to 3 only). At ref 16, pairs of Gaussian spots 6 pixels apart lose the left spot where the right one lies in its leading half, in 62 to 77 of 138 pairs per guard of a sweep of centres from 1 to 23.5 pixels at three diameters, which is within one pair of the counts with a prime block taken from clean background. That sweep was run on the model only and is not a committed test. Lone spots at ref 16 are found at every guard.
+     - Near the row start only the leading half of a test cell is valid (Arua-PTV processing, Threshold), so a bright cell in that half raises the threshold by about twice as much as further along the row, where it is averaged with the lagging half. The prime block no longer adds to this, but two cases remain in which the reference model misses a particle at the row start while it finds the same pattern 128 pixels along. At ref 8 with guard 0, a noise-free Gaussian spot of diameter 3 or 4 centred on a half pixel from x = 1.5 to 7.5 is missed, because its own flank lies in the leading half (14 spots of the sweep that ``make model-test`` runs at guards 1 to 3 only). At either reference size, a pair of spots loses its left spot where the right one lies in the left spot's leading half. For example, with ref 8 (``DETECT0`` ref 0), guard 2 and min_amp 24, ``DETECT1`` at its reset value, black level 64, a flat background 100 codes above black with no noise and two Gaussian spots of amplitude 260 codes and sigma 0.7 pixel centred at (5, 6) and (12, 6), the spot at x = 5 is missed: only its leading half is valid, and it holds the other spot, so the threshold is its mean and deviation alone (bg 396, mad 96, threshold 972 against a column sum of 707 with the spots rendered as pixel integrals). The same pair 100 pixels along is found, with the halves averaged to a threshold of 636. Its prime block is clean (m0 303, dm0 4). In a sweep of such pairs 6 pixels apart, amplitude 250, with the left centre from 1 to 23.5 pixels in half-pixel steps at diameters 2.5, 3 and 4 (138 pairs per guard), the left spot is missed at the row start and found 128 pixels along in 16, 27 and 30 pairs at ref 8 with guards 1, 2 and 3 (none at guard 0, where the copy further along loses it too) and in 58 to 76 pairs per guard at ref 16. That sweep was run on the model only and is not a committed test. Lone spots at ref 16 are found at every guard.
    * - Tracks testbench stalls
      - Mode ``lost`` of ``make unit-tracks`` now holds the host until 38 frames have closed with no EOB entering the output FIFO, so each of its seeds reaches the count loss it tests. Modes ``stoplost`` and ``storewait`` still count their stall in frames from its start, so they reach a count loss only on some seeds. Their listed seeds pass (``stoplost`` 92, 39 frames behind, and ``storewait`` 62 and 64, 37 and 38 behind), but seeds 61, 63, 65 and 67 of ``storewait`` fall only 16 behind and seeds 91 and 94 of ``stoplost`` 19 and 18, and fail with "the host stall lost no counts". With the stall of mode ``lost`` all of them passed in a probe. Those modes were not changed.
    * - Register flow control

@@ -80,6 +80,28 @@ Make target                Case                                  Run time
 
 The run times are wall-clock times on an eight-core machine that was running two layouts at the same time, without the testbench build, which adds one to two minutes. ``measure-linktime`` runs its six cases three at a time. Do not run ``measure-fit-accuracy`` and ``measure-fit-scipy`` at once on one build folder, because both write the folder of ``fit_accuracy``.
 
+Conditions
+----------
+
+The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The cases ``link_time_rotating_max_radii`` and ``link_time_rotating_max_radii_b`` to ``_e`` also set r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
+
+====================================  ======  ===========================  =======  ========  ==========  =====
+Case                                  Frames  Flow (pixels a frame)        Density  Diameter  Amplitude   Noise
+====================================  ======  ===========================  =======  ========  ==========  =====
+``fit_precision``                     6       uniform, (0.61, 0.37)        0.006    2 to 5    40 to 950   yes
+``fit_accuracy``                      6       uniform, (0.43, 0.29)        0.004    2.5 to 4  50 to 900   none
+``link_correct_vortex_10``            22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4  150 to 800  yes
+``link_correct_vortex_20``            22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4  150 to 800  yes
+``link_time_rotating``                8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii``      8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_b``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_c``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_d``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_e``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
+====================================  ======  ===========================  =======  ========  ==========  =====
+
+Density is in particles per pixel and diameter in pixels. Noise means shot and read noise. The rotation is solid-body rotation about the frame centre, and the five ``link_time_rotating_max_radii`` cases differ only in their scene seed. The vortex of ``link_correct_vortex_10`` and ``link_correct_vortex_20`` is centred on the frame and has a core radius of 128 pixels, and the link correctness figure depends on both.
+
 Fit precision
 -------------
 
