@@ -6,7 +6,7 @@ package apv_search_pkg;
 
   // Lane and context sizes
   localparam int unsigned SEARCH_LANES = 2;
-  localparam int unsigned SEARCH_CONTEXTS = 7;
+  localparam int unsigned SEARCH_CONTEXTS = 8;
   localparam int unsigned LANE_PORTS = 2;
   localparam int unsigned SEARCH_STORE_PORTS = SEARCH_LANES * LANE_PORTS;
   localparam int unsigned RECORD_QUEUE_DEPTH = 8;

@@ -8,3 +8,4 @@ include $(APV_BLOCK_DIR)/../../asap7.mk
 export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
+export ABC_AREA = 1
