@@ -117,7 +117,7 @@ Claim rounds
   Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``, where tracks compare by their slot. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims. Inside each round every established track is searched before any one-point track, which matters only when the linking is cut at its deadline.
 
 Search lanes
-  Two search lanes run the searches of a round side by side. Each lane holds up to ``SEARCH_CONTEXTS`` (7) jobs in flight, one per context, and a build can set fewer with the ``CONTEXTS`` parameter of ``apv_search``. A job takes the lowest free context of a lane, and a new job goes to the other lane than the last one unless that lane has no free context. A context keeps its walk state and a list of up to 8 near particles sorted by (dist2, index). An established track uses the first ``max_cand`` places of the list and a one-point track all 8. Each entry holds the squared distance, the particle index and the particle's offset from the walk centre, and a context keeps a matched flag for each entry. Once the list is complete, the first 4 places are reused for the result. The best continuation miss of a candidate replaces its distance, and a one-point track moves each near particle that it confirms to the next of these places. Contexts and lists are held in flops. The number of contexts sets only how fast the searches run, never a claim, so the records do not depend on it.
+  Two search lanes run the searches of a round side by side. Each lane holds up to ``SEARCH_CONTEXTS`` (8) jobs in flight, one per context, and a build can set fewer with the ``CONTEXTS`` parameter of ``apv_search``. A job takes the lowest free context of a lane, and a new job goes to the other lane than the last one unless that lane has no free context. A context keeps its walk state and a list of up to 8 near particles sorted by (dist2, index). An established track uses the first ``max_cand`` places of the list and a one-point track all 8. Each entry holds the squared distance, the particle index and the particle's offset from the walk centre, and a context keeps a matched flag for each entry. Once the list is complete, the first 4 places are reused for the result. The best continuation miss of a candidate replaces its distance, and a one-point track moves each near particle that it confirms to the next of these places. Contexts and lists are held in flops. The number of contexts sets only how fast the searches run, never a claim, so the records do not depend on it.
 
 Coast and end
   The pass visits the live tracks in slot order. A track that holds nothing after round 3 ends with END reason lost when it is a one-point track or when its gap count has reached the gap register, and otherwise it coasts: ``p = p + v`` clamped to 0 to 32 (W - 1) and 0 to 32 (H - 1) of frame k+1's programmed geometry, gap + 1, age + 1. An END record gives frame k+1 and the position and age before the pass, and the track's slot is freed.

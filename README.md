@@ -22,7 +22,7 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 - Three-point Gaussian fit in x and y from a log2 table with interpolation, one shared radix-4 divider, and a flagged centroid fallback for saturated and border peaks. The 8,193rd and later peaks of a frame are dropped and counted.
 - A ring of four frame stores with 16x16-pixel bin lists, two open bin rows, walks clipped to the geometry, and read ports that serve frames k+1 and k+2 in the same cycle.
 - Every detected particle that no track takes starts a one-point track and leaves as NEW in the batch of its own frame, so TRK, NEW and END records of a frame share one batch and every frame's accounting closes in it.
-- Two search lanes with seven jobs in flight each. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
+- Two search lanes with eight jobs in flight each. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
 - A coast and end pass that ends just enough coasting tracks for every particle to find a track slot, a linking deadline with a late path that still reports every particle, a skip path for long host stalls with a flagged loss of counts, and a stop path that flushes every track.
 - Storage in 73 SRAM macros of the PDK, every macro pin driven from a flop of its own column, and every output of a hardened block sent from a flop, which `make elab` checks. Simulation models of the macros, written to their Liberty pins, let every top-level case run on the macros too.
 - Shadow registers committed at the start of frame, STAT counters, linking time registers and a level interrupt. The C register header is `sw/apv_regs.h`.
