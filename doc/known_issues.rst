@@ -99,3 +99,5 @@ Weaknesses found
      - Mode ``lost`` of ``make unit-tracks`` now holds the host until 38 frames have closed with no EOB entering the output FIFO, so each of its seeds reaches the count loss it tests. Modes ``stoplost`` and ``storewait`` still count their stall in frames from its start, so they reach a count loss only on some seeds. Their listed seeds pass (``stoplost`` 92, 39 frames behind, and ``storewait`` 62 and 64, 37 and 38 behind), but seeds 61, 63, 65 and 67 of ``storewait`` fall only 16 behind and seeds 91 and 94 of ``stoplost`` 19 and 18, and fail with "the host stall lost no counts". With the stall of mode ``lost`` all of them passed in a probe. Those modes were not changed.
    * - Register flow control
      - The AXI4-Lite slave takes one write and one read at a time, and its readies follow the state of each channel (Arua-PTV interface, Ports). The specification did not state this until this release. ``make unit-regs`` checks it at the ports of ``apv_regs`` every cycle, as the earlier testbench of the block's designer did.
+   * - Search context range checks
+     - Each search lane has eight contexts, which use every value of the 3-bit context tag, so ``a_context_range`` of ``apv_search_lane``, ``a_busy_context`` of ``apv_search_dist`` and ``a_pointer_range`` of the arbiters inside a lane hold by construction at the default size. They still check a build that sets fewer contexts with the ``CONTEXTS`` parameter of ``apv_search``, which no test runs.
