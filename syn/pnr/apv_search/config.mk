@@ -9,5 +9,5 @@ export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
 
-# Harden the lane on its own, since the unit holds two lanes of about 44,000 cells each
+# Harden the lane on its own, since the unit holds two lanes of about 47,000 cells each
 export BLOCKS = apv_search_lane
