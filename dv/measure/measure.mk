@@ -4,7 +4,9 @@ MEASURE_DIR := dv/measure
 MEASURE_RUN := $(PYTHON) $(MEASURE_DIR)
 
 .PHONY: measure measure-fit-precision measure-fit-accuracy measure-fit-scipy measure-link measure-link-20 \
-	measure-linktime measure-scipy-install measure-false-peaks
+	measure-linktime measure-linktime-sweep measure-scipy-install measure-false-peaks
+
+SWEEP_SEEDS ?= 30
 
 # Install SciPy only when it is missing, past Debian's guard on the system Python if need be
 measure-scipy-install:
@@ -29,6 +31,10 @@ measure-link-20: sim
 
 measure-linktime: sim
 	$(MEASURE_RUN)/measure_linktime.py --build $(BUILD)
+
+# Run linking 0 on SWEEP_SEEDS scene seeds of each condition, outside make measure for its length
+measure-linktime-sweep: sim
+	$(MEASURE_RUN)/measure_linktime_sweep.py --seeds $(SWEEP_SEEDS) --build $(BUILD)
 
 # Report false peaks, with no target to meet
 measure-false-peaks:

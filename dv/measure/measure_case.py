@@ -52,9 +52,9 @@ def count_lines(path):
         return sum(1 for _ in handle)
 
 
-def prepare(tag, name, build):
+def prepare(tag, name, build, case_file=None):
     """Scene and model of one measurement case, in its own folder under the build folder."""
-    case_file = CASES_DIR / f"{name}.yaml"
+    case_file = Path(case_file) if case_file else CASES_DIR / f"{name}.yaml"
     if not case_file.exists():
         raise CannotRun(f"no case file {case_file}")
     case_dir = Path(build).resolve() / "measure" / name
@@ -123,9 +123,9 @@ def simulate(tag, name, build, case_dir, extra=()):
     return False, f"exit code {result.returncode}, no PASS line in {log_path}"
 
 
-def run(tag, name, build, extra=()):
+def run(tag, name, build, extra=(), case_file=None):
     """Prepare and simulate a case; a simulation that fails leaves its records for a partial figure."""
-    case_dir = prepare(tag, name, build)
+    case_dir = prepare(tag, name, build, case_file)
     passed, reason = simulate(tag, name, build, case_dir, extra)
     if passed:
         say(tag, "the RTL records match the reference model")

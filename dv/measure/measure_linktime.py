@@ -85,7 +85,8 @@ def linking_time(build, name, tag):
         return judge(tag, case_dir, ran, reason)
 
 
-def judge(tag, case_dir, ran, reason):
+def link_stats(case_dir):
+    """LINKSTAT figures of sim.log, each paired with the model's batch at the same place in the stream."""
     # Collect the figures read after every EOB record, the first frame's update pass included
     stats = []
     lines = (case_dir / "sim.log").read_text(errors="replace").splitlines()
@@ -111,6 +112,11 @@ def judge(tag, case_dir, ran, reason):
         item["model_tracks"] = batch["live_at_start"]
         item["new"] = batch["new"]
         item["first_pass"] = bool(batch.get("first"))
+    return lines, stats, batches
+
+
+def judge(tag, case_dir, ran, reason):
+    lines, stats, batches = link_stats(case_dir)
 
     # Print the registers beside the window seen at the ports, which bounds LINK_CYCLES from above
     windows = port_windows(lines, mc.read_knobs(case_dir), FRAME_WIDTH, FRAME_HEIGHT, batches)
