@@ -200,6 +200,37 @@ first pass  21,604   0        0          21,602   0            22,000       8,18
 
 The whole increase over the reset radii is in the claim rounds (371,143 cycles against 325,295 on the same scene), because every track of the first linking is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The first linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. On every seed its batch has no late bit, no late END record and no link drop, and every record matches the model. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 181,435 to 186,554 cycles over the five seeds. The scenes hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those four linkings run with exactly 8,192 one-point tracks.
 
+Because the first linking depends on the scene, ``make measure-linktime-sweep`` measures it on many scene seeds at r1 7.5, r2 2.5 and rb 24 pixels (``LINK0`` set to 0x00240A17). For each of two conditions it writes ``SWEEP_SEEDS`` case files (30 by default) into ``$(BUILD)/measure/sweep_cases``. Each is a copy of the template ``link_time_sweep_a`` or ``link_time_sweep_b`` in ``dv/tests/cases/measure`` with only the scene seed replaced, and each case is named after its seed (``link_time_sweep_a_01`` to ``link_time_sweep_a_30``). A case has four frames, which hold the first frame's update pass, linking 0 with its deadline at the close of frame 3, and linking 1. The script runs three simulations at a time and prints the LINKSTAT figures and verdict of every seed as ``measure-linktime`` does. It closes with linking 0 of every seed and the spread of each condition. It fails when linking 0 of any seed exceeds 400,000 cycles or has no LINKSTAT line, when another check of ``measure-linktime`` fails, when a simulation fails or a record differs from the model, and when a seed cannot run. For a seed whose records differ it prints the first differing record. ``make measure`` leaves the sweep out because of its length, which was 41 minutes for 60 simulations::
+
+    make measure-linktime-sweep SWEEP_SEEDS=30 BUILD=build
+
+Both conditions seed a mean of 8,192 particles in the frame (0.00625 particles per pixel), 2.5 to 4 pixels across with amplitudes of 150 to 800 codes, in solid-body rotation about the frame centre at up to 20 pixels a frame. The registers are at reset apart from ``LINK0`` and run, the background is 68 codes against a black level of 64, every line is followed by 120 idle cycles, and the host is always ready.
+
+=========  =================================================  ===================================
+Condition  Scene                                              Frame time
+=========  =================================================  ===================================
+A          The scene of ``link_time_rotating_max_radii``,      479,880 cycles (``vblank`` 29,440)
+           particles at least 5 pixels apart, read noise
+           of 1.5 codes and shot noise at 0.5 codes an
+           electron
+B          Particles given as a count of 8,192 a frame, at    480,000 cycles (``vblank`` 29,560)
+           least 4 pixels apart, read noise of 2 codes and
+           no shot noise
+=========  =================================================  ===================================
+
+The testbench idles ``vblank`` cycles in place of the last line's ``hblank``, so condition B sets ``vblank`` to 29,560 to give 120 idle cycles after every line and 29,440 after the frame. The sweep below was run on the RTL of commit 306d931, which keeps eight search jobs in flight per lane.
+
+=========  =====  ==================================  =======  =========  =======  =======  ================
+Condition  Seeds  Worst first linking (seed)          Mean     Standard   Least    Over     One-point tracks
+                                                               deviation           400,000
+=========  =====  ==================================  =======  =========  =======  =======  ================
+A          30     377,435 (``link_time_sweep_a_20``)  373,259  2,418      367,533  0        8,111 to 8,192
+B          30     377,934 (``link_time_sweep_b_28``)  373,612  2,875      365,642  0        8,040 to 8,192
+Both       60     377,934 (``link_time_sweep_b_28``)  373,435  2,640      365,642  0        8,040 to 8,192
+=========  =====  ==================================  =======  =========  =======  =======  ================
+
+Linking 0 met the limit on all 60 seeds, and every record matched the model. The worst is 22,066 cycles below the limit. The standard deviation is that of the sample (n - 1). The figure follows the number of one-point tracks, which the store caps at 8,192, and the 28 seeds at the cap gave 373,319 to 377,934 cycles. Linking 1, with established tracks, took 172,618 to 182,274 cycles. The sweep shows the spread over the scenes that were run and is no bound for every scene.
+
 False peaks at a wall and a glare band
 --------------------------------------
 
