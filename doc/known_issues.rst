@@ -13,7 +13,7 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +5.7 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters, which gave +168.3 ps on the RTL before the last change to the sequencer. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +116.9 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
@@ -24,8 +24,9 @@ Missed targets and checks not run
      - ``.ci/run`` took 12.5 minutes on a clean clone of 89dc3a7 with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of ``apv_tracks`` on 6 threads and the global route of the search lane at the same time. Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
-   * - Linking time at the largest radii
-     - The first linking of a run, in which nearly every track is a one-point track, is the longest. At the largest legal radii (r1 7.5 pixels, rb 24 pixels) it misses the specification's limit of 400,000 cycles on every one of the five scene seeds of ``make measure-linktime``, with 409,554 to 412,391 cycles and 8,185 to 8,192 one-point tracks. The worst, 412,391 cycles on seed ``link_time_turntable_b``, is 12,391 over the limit. The difference from the reset radii is all in the claim rounds, where the one-point searches walk the wider birth circle. That linking still ends long before its deadline, so no track ends late and every record matches the model. Later linkings, with 8,183 to 8,192 live tracks, take 181,435 to 186,554 cycles at these radii. At the reset radii (r1 6 pixels, rb 20 pixels) the first linking takes 363,710 cycles on the first seed. Each search lane keeps seven jobs in flight, which brings the lane to 43,144 cells in the flow's synthesis, under the architecture's limit of 50,000 per hardened block. Eight jobs per lane gave 329,948 cycles at rb 20 pixels but 52,350 cells (on an earlier design). r2 was held at its reset value of 2.5 pixels, and the linking time at a larger r2 (legal up to 7.5 pixels) was not measured.
+   * - Linking time at a larger r2
+     - The linking time was measured at r2 2.5 pixels, its reset value, only. ``make measure-linktime`` and ``make measure-linktime-sweep`` meet the specification's limit of 400,000 cycles at r1 and rb up to their largest legal values (7.5 and 24 pixels), where the first linking of a run took at most 377,934 cycles over 65 scenes (Arua-PTV measured results, Linking time). That figure is the worst of the scenes that were run and no proof for every scene. A larger r2 (legal up to 7.5 pixels) makes each continuation walk of frame k+2 read more bins, and its linking time was not measured.
+
 Behaviour to be aware of
 ------------------------
 

@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again. The linking times were measured again on the RTL of commit c380208, which keeps eight search jobs in flight per lane instead of seven. The number of jobs in flight changes no record (every case matches the model on both), so the fit and link correctness figures stand.
 
 Results
 -------
@@ -42,14 +42,14 @@ Results
      - measured
    * - Linking time, r1 6 and rb 20 pixels
      - at most 400,000 cycles a frame
-     - 363,710 cycles in the longest linking (the first of the run, 8,185 one-point tracks), 164,015 to 166,450 with 8,192 live tracks
+     - 331,930 cycles in the longest linking (the first of the run, 8,185 one-point tracks), 155,773 to 157,780 with 8,192 live tracks
      - ``measure-linktime``
      - met
    * - Linking time, r1 7.5 and rb 24 pixels
      - at most 400,000 cycles a frame
-     - 412,391 cycles in the worst first linking of five scene seeds (8,192 one-point tracks), 409,554 to 412,391 over the seeds, and 181,435 to 186,554 with 8,183 to 8,192 live tracks
-     - ``measure-linktime``
-     - missed
+     - 377,934 cycles in the worst first linking of 65 scenes (8,192 one-point tracks), 365,642 to 377,934 over the scenes, and 171,271 to 175,828 with 8,183 to 8,192 live tracks
+     - ``measure-linktime``, ``measure-linktime-sweep``
+     - met
 
 In every run the records of the RTL matched the reference model bit for bit, the STAT counters matched the model's counts, and the exactly-once accounting of the testbench held on every frame that it could close. The model has no late path, so no linking reached its deadline at the sensor timing given below.
 
@@ -164,41 +164,41 @@ Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW 
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 first pass  21,604   0        0          21,602   0            22,000       8,185
-0           363,710  325,295  16,709     21,703   8,185        364,107      326
-1           166,450  128,139  16,652     21,656   8,192        166,832      239
-2           164,991  126,489  16,633     21,866   8,192        165,373      229
-3           165,749  127,423  16,609     21,714   8,192        166,131      205
-4           164,015  125,785  16,599     21,628   8,192        164,397      195
-5           164,065  125,765  16,599     21,698   8,192        164,447      195
+0           331,930  293,515  16,709     21,703   8,185        332,327      326
+1           157,780  119,469  16,652     21,656   8,192        158,162      239
+2           156,597  118,095  16,633     21,866   8,192        156,979      229
+3           157,429  119,103  16,609     21,714   8,192        157,811      205
+4           155,773  117,543  16,599     21,628   8,192        156,155      195
+5           155,805  117,505  16,599     21,698   8,192        156,187      195
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 363,710 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 165,000 cycles. The claim rounds take about 40% longer than with twelve jobs in flight per search lane, because each lane holds seven, which brings the lane under the architecture's limit of 50,000 cells. Eight jobs per lane gave 329,948 cycles in linking 0 on an earlier design but 52,350 cells. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 331,930 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 157,000 cycles. Each search lane holds eight jobs in flight, and the lane maps to 46,861 cells in the flow's synthesis with its area script, under the architecture's limit of 50,000 (Synthesis, Hardened blocks). With seven jobs per lane the same linking took 363,710 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
-At r1 7.5 and rb 24 pixels the first linking of the run misses the limit on every seed.
+At r1 7.5 and rb 24 pixels the first linking of the run is the longest on every seed, and it meets the limit on each.
 
 ==================================  ============  ==========  =========================  ===========================
 Case (scene seed)                   First         One-point   Later linkings             Live tracks at their start
                                     linking       tracks
 ==================================  ============  ==========  =========================  ===========================
-``link_time_rotating_max_radii``    409,554       8,185       181,435 to 184,199         8,192
-``link_time_rotating_max_radii_b``  412,391       8,192       182,781 to 186,150         8,192
-``link_time_rotating_max_radii_c``  411,924       8,192       182,191 to 185,936         8,183 to 8,192
-``link_time_rotating_max_radii_d``  410,596       8,192       181,490 to 185,546         8,192
-``link_time_rotating_max_radii_e``  411,740       8,192       183,176 to 186,554         8,192
+``link_time_rotating_max_radii``    372,374       8,185       171,271 to 173,653         8,192
+``link_time_rotating_max_radii_b``  375,679       8,192       172,541 to 175,530         8,192
+``link_time_rotating_max_radii_c``  375,032       8,192       171,955 to 175,164         8,183 to 8,192
+``link_time_rotating_max_radii_d``  373,424       8,192       171,282 to 174,606         8,192
+``link_time_rotating_max_radii_e``  375,488       8,192       172,744 to 175,828         8,192
 ==================================  ============  ==========  =========================  ===========================
 
-The worst first linking is 412,391 cycles (seed ``link_time_turntable_b``), 12,391 over the specification's limit of 400,000, so ``make measure-linktime`` fails. On the first seed the linking splits as below.
+On the first seed the linking splits as below.
 
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 first pass  21,604   0        0          21,602   0            22,000       8,185
-0           409,554  371,143  16,708     21,700   8,185        409,950      325
-1           184,199  145,889  16,647     21,660   8,192        184,581      234
+0           372,374  333,963  16,708     21,700   8,185        372,770      325
+1           173,653  135,343  16,647     21,660   8,192        174,035      234
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The whole increase over the reset radii is in the claim rounds (371,143 cycles against 325,295 on the same scene), because every track of the first linking is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. The first linking still ends well before its deadline, the close of frame 3 one frame time (480,000 cycles) after the close of frame 2, so the late path does not act. On every seed its batch has no late bit, no late END record and no link drop, and every record matches the model. With nearly every track established, the wider r1 of 7.5 pixels adds about 11% to a linking, which then takes 181,435 to 186,554 cycles over the five seeds. The scenes hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those four linkings run with exactly 8,192 one-point tracks.
+The whole increase over the reset radii is in the claim rounds (333,963 cycles against 293,515 on the same scene), because every track of the first linking is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. With nearly every track established, the wider r1 of 7.5 pixels adds about 10% to a linking. The scenes hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those four linkings run with exactly 8,192 one-point tracks.
 
 Because the first linking depends on the scene, ``make measure-linktime-sweep`` measures it on many scene seeds at r1 7.5, r2 2.5 and rb 24 pixels (``LINK0`` set to 0x00240A17). For each of two conditions it writes ``SWEEP_SEEDS`` case files (30 by default) into ``$(BUILD)/measure/sweep_cases``. Each is a copy of the template ``link_time_sweep_a`` or ``link_time_sweep_b`` in ``dv/tests/cases/measure`` with only the scene seed replaced, and each case is named after its seed (``link_time_sweep_a_01`` to ``link_time_sweep_a_30``). A case has four frames, which hold the first frame's update pass, linking 0 with its deadline at the close of frame 3, and linking 1. The script runs three simulations at a time and prints the LINKSTAT figures and verdict of every seed as ``measure-linktime`` does. It closes with linking 0 of every seed and the spread of each condition. It fails when linking 0 of any seed exceeds 400,000 cycles or has no LINKSTAT line, when another check of ``measure-linktime`` fails, when a simulation fails or a record differs from the model, and when a seed cannot run. For a seed whose records differ it prints the first differing record. ``make measure`` leaves the sweep out because of its length, which was 41 minutes for 60 simulations::
 
@@ -229,7 +229,9 @@ B          30     377,934 (``link_time_sweep_b_28``)  373,612  2,875      365,64
 Both       60     377,934 (``link_time_sweep_b_28``)  373,435  2,640      365,642  0        8,040 to 8,192
 =========  =====  ==================================  =======  =========  =======  =======  ================
 
-Linking 0 met the limit on all 60 seeds, and every record matched the model. The worst is 22,066 cycles below the limit. The standard deviation is that of the sample (n - 1). The figure follows the number of one-point tracks, which the store caps at 8,192, and the 28 seeds at the cap gave 373,319 to 377,934 cycles. Linking 1, with established tracks, took 172,618 to 182,274 cycles. The sweep shows the spread over the scenes that were run and is no bound for every scene.
+Linking 0 met the limit on all 60 seeds, and every record matched the model. The standard deviation is that of the sample (n - 1). The figure follows the number of one-point tracks, which the store caps at 8,192, and the 28 seeds at the cap gave 373,319 to 377,934 cycles. Linking 1, with established tracks, took 172,618 to 182,274 cycles.
+
+With the five seeds of ``make measure-linktime``, the first linking at the largest radii has been measured on 65 scenes, and it took 365,642 to 377,934 cycles. The worst is 22,066 cycles (5.5%) below the specification's limit, and that margin is more than eight standard deviations of the sweep. These figures show the spread over the scenes that were run. They are not a proof that every scene of these conditions stays under the limit.
 
 False peaks at a wall and a glare band
 --------------------------------------
