@@ -56,7 +56,6 @@ module apv_search
   logic    [    BINS_Y_W-1:0]                 bins_y;
   logic                                       ctx_changed;
   logic                                       derived_ok;
-  logic                                       derived_valid_r;
   logic    [             4:0]                 root_busy;
   logic    [  DIAGONAL_W-1:0]                 diagonal1_root;
   logic    [  DIAGONAL_W-1:0]                 diagonal_near_root;
@@ -206,17 +205,10 @@ module apv_search
     end
   end
 
+  // Let the lanes step only on settled radii. Each lane registers this flag with the radii, and
+  // a job taken in the cycle that the context changes waits in its setup state until the new
+  // roots are out.
   assign derived_ok = !ctx_changed && (root_busy == '0);
-
-  // Let the lanes step only on settled radii. A job taken in the cycle that the context
-  // changes waits in its setup state until the new roots are out.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      derived_valid_r <= 1'b0;
-    end else begin
-      derived_valid_r <= derived_ok;
-    end
-  end
 
   // Steer jobs to the preferred lane, or to the other when it is full
   always_comb begin
@@ -283,7 +275,7 @@ module apv_search
         .i_bins_x_last  (bins_x_last_r),
         .i_bins_y_last  (bins_y_last_r),
         .i_track_cap    (track_cap_r),
-        .i_derived_valid(derived_valid_r),
+        .i_derived_ok   (derived_ok),
         .i_abort        (i_abort),
         .o_idle         (lane_idle[lane]),
         .i_job_valid    (lane_job_valid[lane]),
@@ -459,6 +451,13 @@ module apv_search
   a_ctx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle |-> !ctx_changed)
   else $error("apv_search linking context changed with jobs in flight");
+
+  // The lanes register the radii behind derived_ok and use the copies a cycle later
+  a_roots_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) derived_ok |=> $stable(
+      {radius1_root, radius2_root, radius_near_root, diagonal1_root, diagonal_near_root}
+  ))
+  else $error("apv_search root changed in the cycle after it was settled");
 
   a_geometry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

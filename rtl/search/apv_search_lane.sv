@@ -19,7 +19,7 @@ module apv_search_lane
     input  logic      [      BINX_W-1:0] i_bins_x_last,
     input  logic      [      BINY_W-1:0] i_bins_y_last,
     input  logic      [CAND_COUNT_W-1:0] i_track_cap,
-    input  logic                         i_derived_valid,
+    input  logic                         i_derived_ok,
     input  logic                         i_abort,
     output logic                         o_idle,
 
@@ -139,6 +139,14 @@ module apv_search_lane
   logic        [   INDEX_W-1:0]                      ahead_index;
   keys_t                                             dist_keys_r;
 
+  // Radii held at the lane edge
+  logic        [  RADIUS_W-1:0]                      radius1_r;
+  logic        [  RADIUS_W-1:0]                      radius2_r;
+  logic        [  RADIUS_W-1:0]                      radius_near_r;
+  logic        [DIAGONAL_W-1:0]                      diagonal1_r;
+  logic        [DIAGONAL_W-1:0]                      diagonal_near_r;
+  logic                                              derived_valid_r;
+
   // Frame number, geometry and max_cand are used above the lanes
   logic                                              unused_ctx;
 
@@ -148,6 +156,25 @@ module apv_search_lane
   logic                                              rank_empty;
 
   assign unused_ctx = ^i_ctx;
+
+  // Take the radii and the derived valid into flops at the lane edge, to keep these ports off
+  // the step paths. A root cannot change in the cycle after derived_ok, which makes every copy
+  // equal to its input whenever the valid flop is high.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      derived_valid_r <= 1'b0;
+    end else begin
+      derived_valid_r <= i_derived_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    radius1_r       <= i_radius1;
+    radius2_r       <= i_radius2;
+    radius_near_r   <= i_radius_near;
+    diagonal1_r     <= i_diagonal1;
+    diagonal_near_r <= i_diagonal_near;
+  end
 
   // Find free, requesting, computing and finished contexts
   always_comb begin
@@ -386,7 +413,7 @@ module apv_search_lane
   // Pick the next arithmetic step a cycle ahead to keep the arbiter out of the adder path. No
   // step is picked until the radii and the candidate cap of the context are settled.
   always_comb begin
-    compute_open = i_derived_valid ? compute_request : '0;
+    compute_open = derived_valid_r ? compute_request : '0;
     if (pick_valid_r) begin
       compute_open[pick_index_r] = 1'b0;
     end
@@ -574,11 +601,11 @@ module apv_search_lane
   apv_search_step #(
       .CONTEXTS(CONTEXTS)
   ) u_step (
-      .i_radius1      (i_radius1),
-      .i_radius2      (i_radius2),
-      .i_radius_near  (i_radius_near),
-      .i_diagonal1    (i_diagonal1),
-      .i_diagonal_near(i_diagonal_near),
+      .i_radius1      (radius1_r),
+      .i_radius2      (radius2_r),
+      .i_radius_near  (radius_near_r),
+      .i_diagonal1    (diagonal1_r),
+      .i_diagonal_near(diagonal_near_r),
       .i_bins_x_last  (i_bins_x_last),
       .i_bins_y_last  (i_bins_y_last),
       .i_track_cap    (i_track_cap),
@@ -788,6 +815,17 @@ module apv_search_lane
   a_abort_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> &free_mask)
   else $error("apv_search_lane abort left a context busy");
+
+  a_radii_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      derived_valid_r |-> radius1_r == i_radius1 && radius2_r == i_radius2
+      && radius_near_r == i_radius_near && diagonal1_r == i_diagonal1
+      && diagonal_near_r == i_diagonal_near)
+  else $error("apv_search_lane registered radii differ from the inputs while valid");
+
+  a_step_on_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) compute_valid |-> derived_valid_r)
+  else $error("apv_search_lane arithmetic step before the radii settled");
 
   a_contexts_fit :
   assert property (@(posedge i_clk) CONTEXTS <= (1 << CTX_W))
