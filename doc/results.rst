@@ -172,7 +172,7 @@ first pass  21,604   0        0          21,602   0            22,000       8,18
 5           155,805  117,505  16,599     21,698   8,192        156,187      195
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 331,930 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 157,000 cycles. Each search lane holds eight jobs in flight, and the lane maps to 46,861 cells in the flow's synthesis with its area script, under the architecture's limit of 50,000 (Synthesis, Hardened blocks). With seven jobs per lane the same linking took 363,710 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 331,930 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 157,000 cycles. Each search lane holds eight jobs in flight, and the lane maps to 47,894 cells in the flow's synthesis with its area script, under the architecture's limit of 50,000 (Synthesis, Hardened blocks). With seven jobs per lane the same linking took 363,710 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
 At r1 7.5 and rb 24 pixels the first linking of the run is the longest on every seed, and it meets the limit on each.
 
