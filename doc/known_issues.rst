@@ -13,7 +13,7 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +116.9 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +115.8 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +116.9 ps, +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 

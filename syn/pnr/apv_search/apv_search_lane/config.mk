@@ -9,6 +9,6 @@ export SDC_FILE = $(APV_BLOCK_DIR)/constraint.sdc
 
 export CORE_UTILIZATION = 45
 
-# Map for area, because eight contexts map to 51,909 cells with the speed script, over the
+# Map for area, because eight contexts mapped to 51,909 cells with the speed script, over the
 # block limit of 50,000, and to 47,894 with this one
 export ABC_AREA = 1

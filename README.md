@@ -67,9 +67,9 @@ make lint test elab mutants coverage formal
 | Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | the first linking of the run took 365,642 to 377,934 cycles over 65 scenes (five seeds, and 60 seeds in two scene conditions, 8,040 to 8,192 one-point tracks), worst 377,934; 171,271 to 175,828 with 8,183 to 8,192 live tracks | `measure-linktime`, `measure-linktime-sweep` |
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,729 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +116.9 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Timing at 480 MHz, slow corner | no negative slack | +115.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_detect`, `apv_fit`, `apv_assign` and `apv_tracks` routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` stopped in detailed route (+123.3 ps setup, -7.8 ps hold after global route); the search lane +146.5 ps setup and +22.3 ps hold after global route, not routed; `apv_search` and the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 218,615 standard cells and 39,285 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_detect`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 220,062 standard cells and 39,337 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_detect`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
