@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again. The linking times were measured again on the RTL of commit c380208, which keeps eight search jobs in flight per lane instead of seven. The number of jobs in flight changes no record (every case matches the model on both), so the fit and link correctness figures stand.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again. The linking times were measured again on the RTL of commit c380208, which keeps eight search jobs in flight per lane instead of seven, and ``make measure-linktime`` gave the same figures, linking for linking, on commit 2e87568, which also registers the radii at the edge of each search lane. The number of jobs in flight changes no record (every case matches the model on both), so the fit and link correctness figures stand.
 
 Results
 -------
@@ -83,7 +83,7 @@ The run times are wall-clock times on an eight-core machine that was running two
 Conditions
 ----------
 
-The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at 1,000 frame/s would send it. A frame is 327,680 beats, each line is followed by 120 idle cycles and each frame by 29,440, so a frame takes 480,000 cycles at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The cases ``link_time_rotating_max_radii`` and ``link_time_rotating_max_radii_b`` to ``_e`` also set r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
+The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at about 1,000 frame/s would send it. A frame is 327,680 beats. Each line but the last is followed by 120 idle cycles and the last line by 29,440, because the testbench idles the frame gap in place of the last line's gap, so a frame takes 479,880 cycles, 120 fewer than the 480,000 of 1,000 frame/s at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The cases ``link_time_rotating_max_radii`` and ``link_time_rotating_max_radii_b`` to ``_e`` also set r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
 
 ====================================  ======  ===========================  =======  ========  ==========  =====
 Case                                  Frames  Flow (pixels a frame)        Density  Diameter  Amplitude   Noise
