@@ -80,7 +80,7 @@ A particle refused for want of a track slot has no cover point. The coast and en
 Results
 -------
 
-These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of 89dc3a7, with 76 cases, side by side with the other CI targets.
+These figures were produced by ``make coverage`` in the CI run (``.ci/run``) on a clean clone of beeff4f, with 76 cases, side by side with the other CI targets.
 
 =========  ======================  =====================
 Unit       Lines                   Branches
@@ -92,13 +92,13 @@ fit        384 of 390, 98.5%       101 of 102, 99.0%
 ingest     230 of 230, 100.0%      74 of 74, 100.0%
 pstore     283 of 283, 100.0%      68 of 68, 100.0%
 regs       211 of 247, 85.4%       52 of 56, 92.9%
-search     742 of 747, 99.3%       226 of 228, 99.1%
+search     748 of 753, 99.3%       226 of 228, 99.1%
 top        9 of 9, 100.0%          0 of 0
-tracks     1,091 of 1,091, 100.0%  327 of 330, 99.1%
-total      3,736 of 3,783, 98.8%   1,288 of 1,298, 99.2%
+tracks     1,090 of 1,090, 100.0%  327 of 330, 99.1%
+total      3,741 of 3,788, 98.8%   1,288 of 1,298, 99.2%
 =========  ======================  =====================
 
-Both totals meet the 90% target, and the statement blocks reach 96.0% (790 of 823). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 9, for ``c_walk_cut``, 19, for ``c_first_frame_after_stop``, and 31, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
+Both totals meet the 90% target, and the statement blocks reach 96.0% (791 of 824). Every one of the 27 cover points is hit, so ``make coverage`` passes. The fewest hits are 9, for ``c_walk_cut``, 19, for ``c_first_frame_after_stop``, and 31, for ``c_stop_batch``. Note that ``apv_regs`` alone is under 90% of lines, for the tool reason given below.
 
 Exclusions
 ----------
