@@ -17,9 +17,9 @@ Missed targets and checks not run
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
-       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1) and ``apv_tracks`` (44cb774) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). That of ``apv_tracks`` has not been simulated. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
+       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1), ``apv_tracks`` (44cb774) and the search lane (2e87568) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). Those of ``apv_tracks`` and the search lane have not been simulated, and ``make gls-routed`` has no setting for the lane. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
        - ``apv_pstore`` (2e2470d) has a die sized to its macros, with the macros in facing columns. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of its session. A hold margin of 10 ps is set for the next run but was not laid out. Its RTL is unchanged since.
-       - The search lane (2e87568, the RTL of main) has +209.0 ps of setup and +23.7 ps of hold over both corners after global route, with no hold buffer. Its detailed route was started but had not finished when this release was made. ``apv_search`` and the top have not been run, because they read the abstracts of the lane and of every block.
+       - ``apv_search`` stopped at the start of its own flow synthesis: reading the lane as a black box, Yosys reported that ``apv_search_lane`` in ``g_lane[1].u_lane`` has no parameter named ``port`` (a generate loop variable of the lane), and the cause was not investigated. The top has not been run, because it reads the abstracts of every block.
    * - CI run time
      - ``.ci/run`` took 34.9 minutes on a clean clone of beeff4f (the RTL of main) with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of the search lane on 7 threads at the same time. On an otherwise idle machine its make step took 680 s (78a330f, before the search lane changes). Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
