@@ -46,7 +46,9 @@ package apv_pkg;
   // Peak FIFO and store
   localparam int unsigned PEAK_FIFO_PEAKS = 640;
   localparam int unsigned PEAK_FIFO_DEPTH = 680;
-  localparam int unsigned PS_READ_LATENCY = 4;
+  localparam int unsigned PS_READ_LATENCY = 3;
+  localparam int unsigned PS_READS_IN_FLIGHT = 5;
+  localparam int unsigned PS_HEADS_PER_WORD = 4;
   localparam int unsigned LOOKUP_LATENCY = 3;
 
   // Detection pipeline constants that the model reproduces

@@ -33,7 +33,8 @@ module apv_pstore
     output logic    [PORTS-1:0] o_req_ready,
     input  ps_req_t [PORTS-1:0] i_req,
     output logic    [PORTS-1:0] o_rsp_valid,
-    output ps_rsp_t [PORTS-1:0] o_rsp
+    output ps_rsp_t [PORTS-1:0] o_rsp,
+    output head_t   [PORTS-1:0] o_rsp_pair
 );
 
   localparam int unsigned MAX_BINS_X = MAX_WIDTH / 16;
@@ -60,7 +61,7 @@ module apv_pstore
 
   // Bin heads: four to a word, and every bin row starts a word, so no word spans two rows
   localparam int unsigned HEAD_WORD_W = 64;
-  localparam int unsigned HEADS_PER_WORD = 4;
+  localparam int unsigned HEADS_PER_WORD = PS_HEADS_PER_WORD;
   localparam int unsigned HEAD_LANE_W = $clog2(HEADS_PER_WORD);
   localparam int unsigned HEAD_ROW_WORDS = (MAX_BINS_X + HEADS_PER_WORD - 1) / HEADS_PER_WORD;
   localparam int unsigned HEAD_DEPTH = HEAD_ROW_WORDS * MAX_BINS_Y;
@@ -105,13 +106,16 @@ module apv_pstore
   logic       [      PORTS-1:0]                             port_room;
   logic       [      PORTS-1:0]                             port_accept;
 
-  // Accepted requests, one cycle after acceptance or later while they wait for their RAM
-  logic       [      PORTS-1:0]                             port_valid_r;
+  // Requests in front of the arbiters, taken as they arrive or from the register that holds
+  // them while they wait for their RAM
+  logic       [      PORTS-1:0]                             port_held;
   entry_t     [      PORTS-1:0]                             port_front_r;
+  logic       [      PORTS-1:0]                             port_valid;
+  entry_t     [      PORTS-1:0]                             port_offer;
   stage_t     [      PORTS-1:0]                             port_r;
-  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0]            port_head_addr_r;
-  logic       [      PORTS-1:0][BANK_ADDR_W-1:0]            port_word_r;
-  logic       [      PORTS-1:0][SIDE_ADDR_W-1:0]            port_side_addr_r;
+  logic       [      PORTS-1:0][HEAD_ADDR_W-1:0]            port_head_addr;
+  logic       [      PORTS-1:0][BANK_ADDR_W-1:0]            port_word;
+  logic       [      PORTS-1:0][SIDE_ADDR_W-1:0]            port_side_addr;
 
   // Arbitration of the waiting requests, one head array and four record banks per slot
   logic       [      SLOTS-1:0][      PORTS-1:0]            head_request;
@@ -133,6 +137,8 @@ module apv_pstore
   ps_rsp_t    [      PORTS-1:0]                             rsp_nxt;
   logic       [      PORTS-1:0]                             rsp_valid_r;
   ps_rsp_t    [      PORTS-1:0]                             rsp_r;
+  head_t      [      PORTS-1:0]                             pair_nxt;
+  head_t      [      PORTS-1:0]                             pair_r;
 
   // Bin row times the head words of a row, as shifted copies of the row
   function automatic logic [HEAD_ADDR_W-1:0] head_address(input logic [BINY_W-1:0] by,
@@ -219,12 +225,15 @@ module apv_pstore
     end
   end
 
-  // Take each request into a register with a skid entry behind it. The ready is the skid's room
-  // flop, closed in reset, so no arbitration reaches it, and a request that keeps its grant every
-  // cycle still leaves room for the next one.
+  // Offer each request to the arbiters in the cycle it arrives. One that is not granted at once
+  // waits in a register with a skid entry behind it, and the oldest waiting request is offered
+  // first. The ready is the skid's room flop, closed in reset, so no arbitration reaches it, and
+  // a request that keeps its grant every cycle still leaves room for the next one.
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     assign o_req_ready[port] = port_room[port];
     assign port_accept[port] = i_req_valid[port] && o_req_ready[port];
+    assign port_valid[port]  = port_held[port] || port_accept[port];
+    assign port_offer[port]  = port_held[port] ? port_front_r[port] : port_entry[port];
 
     apv_skid #(
         .WIDTH($bits(entry_t))
@@ -233,17 +242,17 @@ module apv_pstore
         .i_rst_n(i_rst_n),
         .i_flush(1'b0),
         .o_room (port_room[port]),
-        .i_take (port_accept[port]),
+        .i_take (port_accept[port] && (port_held[port] || !port_granted[port])),
         .i_data (port_entry[port]),
-        .o_valid(port_valid_r[port]),
+        .o_valid(port_held[port]),
         .o_data (port_front_r[port]),
-        .i_ready(port_granted[port])
+        .i_ready(port_held[port] && port_granted[port])
     );
 
-    assign port_r[port]           = port_front_r[port].stage;
-    assign port_head_addr_r[port] = port_front_r[port].head_addr;
-    assign port_word_r[port]      = port_front_r[port].word;
-    assign port_side_addr_r[port] = port_front_r[port].side_addr;
+    assign port_r[port]         = port_offer[port].stage;
+    assign port_head_addr[port] = port_offer[port].head_addr;
+    assign port_word[port]      = port_offer[port].word;
+    assign port_side_addr[port] = port_offer[port].side_addr;
   end
 
   // Request the head array or one record bank. Blank reads take their grant too, which keeps
@@ -252,7 +261,7 @@ module apv_pstore
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int port = 0; port < PORTS; port++) begin
         logic here;
-        here = port_valid_r[port] && (port_r[port].slot == SLOT_W'(slot));
+        here = port_valid[port] && (port_r[port].slot == SLOT_W'(slot));
         head_request[slot][port] = here && (port_r[port].op == PS_HEAD);
         for (int bank = 0; bank < BANKS; bank++) begin
           bank_request[slot][bank][port] = here && (port_r[port].op == PS_REC)
@@ -327,7 +336,7 @@ module apv_pstore
     always_comb begin
       head_addr = '0;
       for (int port = 0; port < PORTS; port++) begin
-        head_addr = head_addr | (head_select[slot][port] ? port_head_addr_r[port] : '0);
+        head_addr = head_addr | (head_select[slot][port] ? port_head_addr[port] : '0);
       end
       head_en = |head_select[slot];
       head_we = 1'b0;
@@ -348,7 +357,7 @@ module apv_pstore
         side_en = side_en || bank_select[slot][bank][SIDE_PORT];
       end
       side_we   = 1'b0;
-      side_addr = port_side_addr_r[SIDE_PORT];
+      side_addr = port_side_addr[SIDE_PORT];
       if (fill_here) begin
         side_en   = fill_side_we;
         side_we   = fill_side_we;
@@ -392,7 +401,7 @@ module apv_pstore
       always_comb begin
         rec_addr = '0;
         for (int port = 0; port < PORTS; port++) begin
-          rec_addr = rec_addr | (bank_select[slot][bank][port] ? port_word_r[port] : '0);
+          rec_addr = rec_addr | (bank_select[slot][bank][port] ? port_word[port] : '0);
         end
         rec_en = |bank_select[slot][bank];
         rec_we = 1'b0;
@@ -464,15 +473,21 @@ module apv_pstore
       logic      [HEAD_WORD_W-1:0] head_word;
       logic      [SIDE_WORD_W-1:0] side_word;
       head_t                       head;
+      head_t                       pair;
       rec_side_t                   side;
       head_word = head_rdata[stage3_r[port].slot];
       side_word = side_rdata[stage3_r[port].slot];
 
-      // Select the lanes with constant offsets, so that no product is built
+      // Select the lanes with constant offsets, so that no product is built. The pair is the
+      // head of the next bin in the same word, and the last lane of a word has none.
       head = '0;
+      pair = '0;
       for (int lane = 0; lane < HEADS_PER_WORD; lane++) begin
         if (stage3_r[port].head_lane == HEAD_LANE_W'(lane)) begin
           head = head_t'(head_word[lane*HEAD_W+:HEAD_W]);
+          if (lane < HEADS_PER_WORD - 1) begin
+            pair = head_t'(head_word[(lane+1)*HEAD_W+:HEAD_W]);
+          end
         end
       end
       side = '0;
@@ -482,10 +497,12 @@ module apv_pstore
         end
       end
 
-      rsp_nxt[port] = '0;
+      rsp_nxt[port]  = '0;
+      pair_nxt[port] = '0;
       if (!stage3_r[port].blank) begin
         if (stage3_r[port].op == PS_HEAD) begin
           rsp_nxt[port].head = head;
+          pair_nxt[port]     = pair;
         end else begin
           rsp_nxt[port].rec = rec_join(rec_rdata[stage3_r[port].slot][stage3_r[port].bank], side);
         end
@@ -494,22 +511,24 @@ module apv_pstore
   end
 
   always_ff @(posedge i_clk) begin
-    rsp_r <= rsp_nxt;
+    rsp_r  <= rsp_nxt;
+    pair_r <= pair_nxt;
   end
 
   assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
+  assign o_rsp       = rsp_r;
+  assign o_rsp_pair  = pair_r;
 
 `ifndef SYNTHESIS
-  // Elaboration checks of the packing and the pipeline depth, which is the request register, the
-  // two wrapper stages and the response register
+  // Elaboration checks of the packing and the pipeline depth, which is the two wrapper stages and
+  // the response register, with the request register and its skid entry in front when it waits
   if (SIDE_W * SIDE_PER_WORD != SIDE_WORD_W || HEAD_W * HEADS_PER_WORD > HEAD_WORD_W
       || REC_ADDR_W < SIDE_LANE_W || MAX_PARTICLES % BANKS != 0
       || MAX_PARTICLES > (1 << PART_W) || SIDE_PORT >= PORTS) begin : g_packing_error
     $error("apv_pstore packing parameters do not fit");
   end
 
-  if (PS_READ_LATENCY != 4) begin : g_latency_error
+  if (PS_READ_LATENCY != 3 || PS_READS_IN_FLIGHT != PS_READ_LATENCY + 2) begin : g_latency_error
     $error("apv_pstore pipeline depth differs from PS_READ_LATENCY");
   end
 
@@ -523,7 +542,7 @@ module apv_pstore
         wait_r[port]        <= '0;
         outstanding_r[port] <= '0;
       end else begin
-        wait_r[port] <= (port_valid_r[port] && !port_granted[port]) ? wait_r[port] + 1'b1 : '0;
+        wait_r[port] <= (port_valid[port] && !port_granted[port]) ? wait_r[port] + 1'b1 : '0;
         outstanding_r[port] <= outstanding_r[port] + 4'(port_accept[port]) - 4'(o_rsp_valid[port]);
       end
     end
@@ -532,14 +551,25 @@ module apv_pstore
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
     a_rsp_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_granted[port] |-> ##(PS_READ_LATENCY - 1) o_rsp_valid[port])
-    else $error("apv_pstore response missing PS_READ_LATENCY - 1 cycles after a grant");
+        port_granted[port] |-> ##PS_READ_LATENCY o_rsp_valid[port])
+    else $error("apv_pstore response missing PS_READ_LATENCY cycles after a grant");
 
     a_rsp_requested :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid[port] |-> $past(
-        port_granted[port], PS_READ_LATENCY - 1
+        port_granted[port], PS_READ_LATENCY
     ))
-    else $error("apv_pstore response without a grant PS_READ_LATENCY - 1 cycles earlier");
+    else $error("apv_pstore response without a grant PS_READ_LATENCY cycles earlier");
+
+    a_first_offer_arrives :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        port_accept[port] && !port_held[port] |-> port_offer[port] == port_entry[port])
+    else $error("apv_pstore request arriving at an empty port not offered at once");
+
+    a_pair_from_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_pair[port] != '0 |-> $past(
+        stage3_r[port].op == PS_HEAD && stage3_r[port].head_lane != '1 && !stage3_r[port].blank
+    ))
+    else $error("apv_pstore pair head sent for a record read or the last bin of a word");
 
     a_no_ready_in_reset :
     assert property (@(posedge i_clk) !i_rst_n |=> !o_req_ready[port])
@@ -547,14 +577,14 @@ module apv_pstore
 
     a_request_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_valid_r[port] && !port_granted[port] |=> port_valid_r[port] && $stable(
-        port_front_r[port]
+        port_valid[port] && !port_granted[port] |=> port_held[port] && $stable(
+        port_offer[port]
     ))
     else $error("apv_pstore waiting request dropped or changed before its grant");
 
     a_no_ready_while_full :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_valid_r[port] && !port_granted[port] && port_accept[port] |=> !o_req_ready[port])
+        port_held[port] && !port_granted[port] && port_accept[port] |=> !o_req_ready[port])
     else $error("apv_pstore port ready with both entries taken");
 
     // The round-robin arbiters serve a waiting request before any other port gets a second turn
@@ -564,7 +594,7 @@ module apv_pstore
 
     a_outstanding_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(outstanding_r[port]) <= PS_READ_LATENCY + 1)
+        32'(outstanding_r[port]) <= PS_READS_IN_FLIGHT)
     else $error("apv_pstore more reads outstanding than the skid and the pipeline hold");
   end
 `endif

@@ -30,7 +30,8 @@ module apv_search
     input  logic    [SEARCH_STORE_PORTS-1:0] i_ps_req_ready,
     output ps_req_t [SEARCH_STORE_PORTS-1:0] o_ps_req,
     input  logic    [SEARCH_STORE_PORTS-1:0] i_ps_rsp_valid,
-    input  ps_rsp_t [SEARCH_STORE_PORTS-1:0] i_ps_rsp
+    input  ps_rsp_t [SEARCH_STORE_PORTS-1:0] i_ps_rsp,
+    input  head_t   [SEARCH_STORE_PORTS-1:0] i_ps_rsp_pair
 );
 
   localparam int unsigned MAX_BINS_X = (MAX_WIDTH + 15) / 16;
@@ -73,6 +74,7 @@ module apv_search
   ps_req_t [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_req;
   logic    [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_rsp_valid;
   ps_rsp_t [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_rsp;
+  head_t   [SEARCH_LANES-1:0][LANE_PORTS-1:0] lane_pair;
   logic    [SEARCH_LANES-1:0]                 lane_claim_valid;
   logic    [SEARCH_LANES-1:0]                 lane_claim_ready;
   claim_t  [SEARCH_LANES-1:0]                 lane_claim;
@@ -257,6 +259,7 @@ module apv_search
       assign lane_req_ready[lane][port]             = i_ps_req_ready[port*SEARCH_LANES+lane];
       assign lane_rsp_valid[lane][port]             = i_ps_rsp_valid[port*SEARCH_LANES+lane];
       assign lane_rsp[lane][port]                   = i_ps_rsp[port*SEARCH_LANES+lane];
+      assign lane_pair[lane][port]                  = i_ps_rsp_pair[port*SEARCH_LANES+lane];
     end
   end
 
@@ -289,7 +292,8 @@ module apv_search
         .i_ps_req_ready (lane_req_ready[lane]),
         .o_ps_req       (lane_req[lane]),
         .i_ps_rsp_valid (lane_rsp_valid[lane]),
-        .i_ps_rsp       (lane_rsp[lane])
+        .i_ps_rsp       (lane_rsp[lane]),
+        .i_ps_rsp_pair  (lane_pair[lane])
     );
   end
 

@@ -39,7 +39,8 @@ module apv_search_lane
     input  logic    [LANE_PORTS-1:0] i_ps_req_ready,
     output ps_req_t [LANE_PORTS-1:0] o_ps_req,
     input  logic    [LANE_PORTS-1:0] i_ps_rsp_valid,
-    input  ps_rsp_t [LANE_PORTS-1:0] i_ps_rsp
+    input  ps_rsp_t [LANE_PORTS-1:0] i_ps_rsp,
+    input  head_t   [LANE_PORTS-1:0] i_ps_rsp_pair
 );
 
   localparam int unsigned INDEX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
@@ -48,7 +49,7 @@ module apv_search_lane
   localparam int unsigned FREE_W = $clog2(CONTEXTS + 1);
 
   // The store answers each port in order and holds at most this many reads unanswered
-  localparam int unsigned PENDING_ENTRIES = PS_READ_LATENCY + 1;
+  localparam int unsigned PENDING_ENTRIES = PS_READS_IN_FLIGHT;
 
   // Walk state and candidate lists, packed so that synthesis keeps them in flops rather than
   // inferring memories wider than the flow takes
@@ -83,6 +84,11 @@ module apv_search_lane
   logic        [ RESERVE_W-1:0]                      reserved_r;
   logic        [ RESERVE_W-1:0]                      reserved_nxt;
   logic                                              record_room;
+  walk_t       [LANE_PORTS-1:0]                      responded;
+  logic        [LANE_PORTS-1:0]                      chain_take;
+  logic        [LANE_PORTS-1:0]                      chain_record;
+  ps_req_t     [LANE_PORTS-1:0]                      chain_request;
+  logic        [LANE_PORTS-1:0]                      yield_r;
 
   // Responses
   pending_t    [LANE_PORTS-1:0][PENDING_ENTRIES-1:0] pending_r;
@@ -232,7 +238,8 @@ module apv_search_lane
   always_comb begin
     reserved_nxt = reserved_r - RESERVE_W'(queue_pop);
     for (int port = 0; port < LANE_PORTS; port++) begin
-      reserved_nxt = reserved_nxt + RESERVE_W'(issue_take[port] && issue_record[port]);
+      reserved_nxt = reserved_nxt + RESERVE_W'(issue_take[port] && issue_record[port])
+          + RESERVE_W'(chain_take[port] && chain_record[port]);
     end
   end
 
@@ -258,8 +265,37 @@ module apv_search_lane
         .o_index  (issue_index[port])
     );
 
-    assign issue_take[port]   = issue_valid[port] && request_room[port] && !i_abort;
+    assign issue_take[port] = issue_valid[port] && request_room[port] && !chain_take[port]
+        && !i_abort;
     assign issue_record[port] = (walk_r[issue_index[port]].state == CTX_REC);
+
+    // Send the next read of a walk in the cycle its answer arrives, ahead of the arbiter. Once
+    // that has held back a waiting context, the arbiter goes first until it has sent a read, so
+    // no context waits on the answers of other walks for long.
+    assign chain_record[port] = (responded[port].state == CTX_REC);
+    assign chain_take[port] = response_live[port] && request_room[port] && !yield_r[port]
+        && ((responded[port].state == CTX_HEAD) || (chain_record[port] && record_room));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        yield_r[port] <= 1'b0;
+      end else begin
+        yield_r[port] <= issue_valid[port]
+            && (chain_take[port] || (yield_r[port] && !issue_take[port]));
+      end
+    end
+
+    always_comb begin
+      chain_request[port]      = '0;
+      chain_request[port].slot = (port == int'(WALK_K1)) ? i_ctx.slot_k1 : i_ctx.slot_k2;
+      if (chain_record[port]) begin
+        chain_request[port].op   = PS_REC;
+        chain_request[port].addr = responded[port].index;
+      end else begin
+        chain_request[port].op   = PS_HEAD;
+        chain_request[port].addr = {responded[port].by, responded[port].bx};
+      end
+    end
 
     // Form the store request of the granted context
     always_comb begin
@@ -281,14 +317,15 @@ module apv_search_lane
     apv_skid #(
         .WIDTH($bits(ps_req_t) + CTX_W)
     ) u_request_skid (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_abort),
-        .o_room (request_room[port]),
-        .i_take (issue_take[port]),
-        .i_data ({request[port], CTX_W'(issue_index[port])}),
+        .o_room(request_room[port]),
+        .i_take(issue_take[port] || chain_take[port]),
+        .i_data (chain_take[port] ? {chain_request[port], CTX_W'(response_index[port])}
+                                  : {request[port], CTX_W'(issue_index[port])}),
         .o_valid(request_valid_r[port]),
-        .o_data ({request_r[port], request_ctx_r[port]}),
+        .o_data({request_r[port], request_ctx_r[port]}),
         .i_ready(i_ps_req_ready[port])
     );
 
@@ -618,10 +655,12 @@ module apv_search_lane
       .i_job          (i_job),
       .i_issue_take   (issue_take),
       .i_issue_index  (issue_index),
+      .i_chain_take   (chain_take),
       .i_response_live(response_live),
       .i_response_ctx (response_index),
       .i_response_op  (response_op),
       .i_ps_rsp       (i_ps_rsp),
+      .i_ps_rsp_pair  (i_ps_rsp_pair),
       .i_compute_valid(compute_valid),
       .i_compute_index(pick_index_r),
       .i_compute_walk (pick_walk_r),
@@ -633,6 +672,7 @@ module apv_search_lane
       .i_update_count (update.count),
       .i_finish_take  (finish_take),
       .i_finish_index (finish_index),
+      .o_responded    (responded),
       .o_walk_nxt     (walk_nxt)
   );
 
@@ -648,8 +688,8 @@ module apv_search_lane
 
   // Follow the request registers into the next cycle, the way the skid entry fills them
   for (genvar port = 0; port < LANE_PORTS; port++) begin : g_request_next
-    assign request_valid_nxt[port] = !i_abort && (issue_take[port] || (request_valid_r[port]
-        && (!i_ps_req_ready[port] || !request_room[port])));
+    assign request_valid_nxt[port] = !i_abort && (issue_take[port] || chain_take[port]
+        || (request_valid_r[port] && (!i_ps_req_ready[port] || !request_room[port])));
   end
 
   // Register the idle from the next state so that it leaves from a flop in the same cycle. It
@@ -811,6 +851,23 @@ module apv_search_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       finish_valid |-> CAND_COUNT_W'(walk_r[finish_index].kept) <= i_track_cap)
   else $error("apv_search_lane more one-point candidates kept than max_cand");
+
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_chain_check
+    a_one_request_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_take[port] && chain_take[port]))
+    else $error("apv_search_lane chained and arbitrated reads in one cycle of a port");
+
+    a_yield_to_arbiter :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        yield_r[port] && issue_valid[port] && request_room[port] && !i_abort |-> issue_take[port])
+    else $error("apv_search_lane chained read sent ahead of a context held back before");
+
+    a_chain_continues_walk :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        chain_take[port] |-> walk_r[response_index[port]].frame == walk_frame_e'(port)
+        && (responded[port].state == CTX_HEAD || responded[port].state == CTX_REC))
+    else $error("apv_search_lane chained read outside a walk of this port");
+  end
 
   a_abort_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> &free_mask)

@@ -25,6 +25,7 @@ package apv_search_pkg;
   localparam int unsigned OFFSET_W = RADIUS_W + 1;
   localparam int unsigned ROW_W = 3;
   localparam int unsigned BIN_COORD_W = Q_W - OFF_W;
+  localparam int unsigned HEAD_LANE_W = $clog2(PS_HEADS_PER_WORD);
 
   // Walked records lie within 511 + radius of the centre, which 11 bits of delta cover
   localparam int unsigned DELTA_W = 11;
@@ -91,6 +92,8 @@ package apv_search_pkg;
     logic [RADIUS_W-1:0]      half_below1;
     logic [RADIUS_W-1:0]      half_below2;
     logic [PART_W-1:0]        index;
+    head_t                    pair;
+    logic                     pair_valid;
     logic [CAND_COUNT_W-1:0]  count;
     logic [CAND_SEL_W-1:0]    sel;
     logic [TRACK_COUNT_W-1:0] kept;

@@ -29,11 +29,15 @@ module apv_search_step
     input logic [LANE_PORTS-1:0]              i_issue_take,
     input logic [LANE_PORTS-1:0][INDEX_W-1:0] i_issue_index,
 
+    // Reads sent straight from an answer, one per port
+    input logic [LANE_PORTS-1:0] i_chain_take,
+
     // Store responses, one per port and never two for one context
     input logic    [LANE_PORTS-1:0]              i_response_live,
     input logic    [LANE_PORTS-1:0][INDEX_W-1:0] i_response_ctx,
     input ps_op_e  [LANE_PORTS-1:0]              i_response_op,
     input ps_rsp_t [LANE_PORTS-1:0]              i_ps_rsp,
+    input head_t   [LANE_PORTS-1:0]              i_ps_rsp_pair,
 
     // Shared arithmetic step on a copy of the picked context
     input logic                       i_compute_valid,
@@ -52,14 +56,15 @@ module apv_search_step
     input logic               i_finish_take,
     input logic [INDEX_W-1:0] i_finish_index,
 
-    output walk_t [CONTEXTS-1:0] o_walk_nxt
+    output walk_t [LANE_PORTS-1:0] o_responded,
+    output walk_t [  CONTEXTS-1:0] o_walk_nxt
 );
 
   localparam int unsigned BIN_PAD_X = BIN_COORD_W - BINX_W;
   localparam int unsigned BIN_PAD_Y = BIN_COORD_W - BINY_W;
 
   // Move to the next bin of the box, or end the walk
-  function automatic walk_t advance_bin(input walk_t owner);
+  function automatic walk_t next_bin(input walk_t owner);
     walk_t updated;
     updated = owner;
     if (owner.bx != owner.bx_hi) begin
@@ -73,6 +78,23 @@ module apv_search_step
     end else begin
       updated.state = CTX_DRAIN;
     end
+    return updated;
+  endfunction
+
+  // Take the head of the next bin of the row from the pair that came with the last head, and
+  // move past that bin when it is empty
+  function automatic walk_t advance_bin(input walk_t owner);
+    walk_t updated;
+    updated = next_bin(owner);
+    if (owner.pair_valid && owner.bx != owner.bx_hi) begin
+      if (owner.pair.nonempty) begin
+        updated.index = owner.pair.index;
+        updated.state = CTX_REC;
+      end else begin
+        updated = next_bin(updated);
+      end
+    end
+    updated.pair_valid = 1'b0;
     return updated;
   endfunction
 
@@ -208,6 +230,10 @@ module apv_search_step
     always_comb begin
       walk_t owner;
       owner = i_walk_r[i_response_ctx[port]];
+      if (i_response_op[port] == PS_HEAD) begin
+        owner.pair       = i_ps_rsp_pair[port];
+        owner.pair_valid = (owner.bx[HEAD_LANE_W-1:0] != '1);
+      end
       responded[port] = owner;
       if (i_response_op[port] == PS_HEAD) begin
         if (i_ps_rsp[port].head.nonempty) begin
@@ -226,6 +252,8 @@ module apv_search_step
       end
     end
   end
+
+  assign o_responded = responded;
 
   // Run one arithmetic or decision step
   always_comb begin
@@ -341,11 +369,16 @@ module apv_search_step
       // Take the bin list answers
       for (int port = 0; port < LANE_PORTS; port++) begin
         if (i_response_live[port] && i_response_ctx[port] == INDEX_W'(c)) begin
-          o_walk_nxt[c].state = responded[port].state;
-          o_walk_nxt[c].index = responded[port].index;
-          o_walk_nxt[c].bx    = responded[port].bx;
-          o_walk_nxt[c].by    = responded[port].by;
-          o_walk_nxt[c].row   = responded[port].row;
+          o_walk_nxt[c].state      = responded[port].state;
+          o_walk_nxt[c].index      = responded[port].index;
+          o_walk_nxt[c].bx         = responded[port].bx;
+          o_walk_nxt[c].by         = responded[port].by;
+          o_walk_nxt[c].row        = responded[port].row;
+          o_walk_nxt[c].pair       = responded[port].pair;
+          o_walk_nxt[c].pair_valid = responded[port].pair_valid;
+          if (i_chain_take[port]) begin
+            o_walk_nxt[c].state = (responded[port].state == CTX_HEAD) ? CTX_HEAD_WAIT : CTX_REC_WAIT;
+          end
         end
       end
 

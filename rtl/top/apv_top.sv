@@ -80,6 +80,8 @@ module apv_top
   ps_req_t     [PS_PORTS-1:0] ps_req;
   logic        [PS_PORTS-1:0] ps_rsp_valid;
   ps_rsp_t     [PS_PORTS-1:0] ps_rsp;
+  head_t       [PS_PORTS-1:0] ps_rsp_pair;
+  logic                       unused_pair;
 
   // Linking
   link_ctx_t                  link_ctx;
@@ -214,8 +216,12 @@ module apv_top
       .o_req_ready  (ps_req_ready),
       .i_req        (ps_req),
       .o_rsp_valid  (ps_rsp_valid),
-      .o_rsp        (ps_rsp)
+      .o_rsp        (ps_rsp),
+      .o_rsp_pair   (ps_rsp_pair)
   );
+
+  // The tracks walk their bins one head at a time and take no pair
+  assign unused_pair = ^ps_rsp_pair[TRACKS_PORT];
 
   apv_search #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -236,7 +242,8 @@ module apv_top
       .i_ps_req_ready(ps_req_ready[SEARCH_PORTS-1:0]),
       .o_ps_req      (ps_req[SEARCH_PORTS-1:0]),
       .i_ps_rsp_valid(ps_rsp_valid[SEARCH_PORTS-1:0]),
-      .i_ps_rsp      (ps_rsp[SEARCH_PORTS-1:0])
+      .i_ps_rsp      (ps_rsp[SEARCH_PORTS-1:0]),
+      .i_ps_rsp_pair (ps_rsp_pair[SEARCH_PORTS-1:0])
   );
 
   apv_assign #(
