@@ -90,7 +90,9 @@ The particles of frame f are indexed 0, 1, 2 and on in the order they are stored
 
 The walk order of a frame is bin rows from top to bottom, bins from left to right, and inside a bin from the highest particle index to the lowest.
 
-The store has one read port for each search lane and frame and one for ``apv_tracks``, and each port takes one read of a bin head or a record a cycle. The ready of a port comes from a register. It is low from the first edge of reset to the end of the first cycle after reset, and it drops while the port has one read waiting for its RAM and a second read accepted behind it. The answers of a port come in the order of its reads, each flagged for one cycle. A read that meets no other port on its RAM (the head array of its slot, or one of the four record banks chosen by the two low index bits) is answered ``PS_READ_LATENCY`` (4) cycles after it is accepted. Ports that meet on a RAM take turns, and a read waits at most four cycles for its turn. Its answer therefore comes at most four cycles after the later of two cycles, ``PS_READ_LATENCY`` cycles after its acceptance and the cycle after the answer of the read before it on its port. A port never has more than five reads unanswered. A read of a slot that is filling when it is accepted or when it reaches its RAM is answered with zeros, and so is a head read outside the slot's geometry.
+The store has one read port for each search lane and frame and one for ``apv_tracks``, and each port takes one read of a bin head or a record a cycle. The ready of a port comes from a register. It is low from the first edge of reset to the end of the first cycle after reset, and it drops while the port has one read waiting for its RAM and a second read accepted behind it. The answers of a port come in the order of its reads, each flagged for one cycle. A read goes to its RAM (the head array of its slot, or one of the four record banks chosen by the two low index bits) in the cycle it is accepted when no earlier read of its port waits and no other port takes that RAM, and it is then answered ``PS_READ_LATENCY`` (3) cycles after it is accepted. Ports that meet on a RAM take turns, and a read waits at most four cycles for its turn. Its answer therefore comes at most four cycles after the later of two cycles, ``PS_READ_LATENCY`` cycles after its acceptance and the cycle after the answer of the read before it on its port. A port never has more than ``PS_READS_IN_FLIGHT`` (5) reads unanswered. A read of a slot that is filling when it is accepted or when it reaches its RAM is answered with zeros, and so is a head read outside the slot's geometry.
+
+Bin heads are stored four to a word, bins 4i to 4i + 3 of one bin row. The answer to a head read of bin (bx, by) also carries the pair, the head of bin (bx + 1, by), when bx is not the last bin of its word. The pair is zero for the last bin of a word, for a record read and for a read answered with zeros. A word can hold bins beyond the last bin of the geometry, and their pair heads are not meaningful.
 
 Radii
 -----
@@ -117,7 +119,7 @@ Claim rounds
   Round 1 runs a search for every live track and claims its rank-0 candidate. Round 2 runs a search for every track marked for round 2 and claims the candidate after the one it last claimed, and round 3 does the same for round 3. A claim by track t with key c on particle P succeeds when P is free or when its holder u has ``(key_u, u) > (c, t)``, where tracks compare by their slot. Then t holds P, and u holds nothing and, in rounds 1 and 2, is marked for the next round. A claim that fails marks t for the next round, in rounds 1 and 2. A track whose list has no candidate at the wanted rank claims nothing and holds nothing. The outcome of a round does not depend on the order of its claims. Inside each round every established track is searched before any one-point track, which matters only when the linking is cut at its deadline.
 
 Search lanes
-  Two search lanes run the searches of a round side by side. Each lane holds up to ``SEARCH_CONTEXTS`` (8) jobs in flight, one per context, and a build can set fewer with the ``CONTEXTS`` parameter of ``apv_search``. A job takes the lowest free context of a lane, and a new job goes to the other lane than the last one unless that lane has no free context. A context keeps its walk state and a list of up to 8 near particles sorted by (dist2, index). An established track uses the first ``max_cand`` places of the list and a one-point track all 8. Each entry holds the squared distance, the particle index and the particle's offset from the walk centre, and a context keeps a matched flag for each entry. Once the list is complete, the first 4 places are reused for the result. The best continuation miss of a candidate replaces its distance, and a one-point track moves each near particle that it confirms to the next of these places. Contexts and lists are held in flops. The number of contexts sets only how fast the searches run, never a claim, so the records do not depend on it.
+  Two search lanes run the searches of a round side by side. Each lane holds up to ``SEARCH_CONTEXTS`` (8) jobs in flight, one per context, and a build can set fewer with the ``CONTEXTS`` parameter of ``apv_search``. A job takes the lowest free context of a lane, and a new job goes to the other lane than the last one unless that lane has no free context. A context keeps its walk state and a list of up to 8 near particles sorted by (dist2, index). An established track uses the first ``max_cand`` places of the list and a one-point track all 8. Each entry holds the squared distance, the particle index and the particle's offset from the walk centre, and a context keeps a matched flag for each entry. Once the list is complete, the first 4 places are reused for the result. The best continuation miss of a candidate replaces its distance, and a one-point track moves each near particle that it confirms to the next of these places. Contexts and lists are held in flops. A lane sends the next read of a walk in the cycle in which the answer before it arrives, ahead of the contexts that wait for the port. Once that has held back a waiting context, the waiting contexts go first until one of them has sent its read. When a walk moves to the next bin of a row and the head read before it came with a pair, the lane takes that bin's head from the pair instead of reading it, and moves past the bin when it is empty. The number of contexts and the order and timing of reads set only how fast the searches run, never a claim, so the records do not depend on them.
 
 Coast and end
   The pass visits the live tracks in slot order. A track that holds nothing after round 3 ends with END reason lost when it is a one-point track or when its gap count has reached the gap register, and otherwise it coasts: ``p = p + v`` clamped to 0 to 32 (W - 1) and 0 to 32 (H - 1) of frame k+1's programmed geometry, gap + 1, age + 1. An END record gives frame k+1 and the position and age before the pass, and the track's slot is freed.

@@ -115,21 +115,29 @@ module apv_search_step
 
   // Clip the columns of the current row to its half-width and the frame, or skip the row
   function automatic walk_t start_row(input walk_t owner, input logic [RADIUS_W-1:0] radius,
+                                      input logic [DIAGONAL_W-1:0] diagonal,
                                       input logic [BINX_W-1:0] x_last);
     walk_t updated;
+    logic [OFF_W-1:0] offset;
+    logic [DIAGONAL_W-1:0] gap;
     logic [RADIUS_W-1:0] half;
     logic signed [Q_W-1:0] lo_x;
     logic signed [Q_W-1:0] hi_x;
     logic [BIN_COORD_W-1:0] lo_bin_x;
     logic [BIN_COORD_W-1:0] hi_bin_x;
     updated = owner;
-    unique case (owner.row)
-      ROW_W'(-2): half = owner.half_above2;
-      ROW_W'(-1): half = owner.half_above1;
-      ROW_W'(1):  half = owner.half_below1;
-      ROW_W'(2):  half = owner.half_below2;
-      default:    half = radius;
+
+    // Find the half-width from the gap between the centre and the row's nearest point
+    offset  = owner.qy[OFF_W-1:0];
+    case (owner.row)
+      ROW_W'(-2): gap = DIAGONAL_W'(offset) + DIAGONAL_W'(513);
+      ROW_W'(-1): gap = DIAGONAL_W'(offset) + 1'b1;
+      ROW_W'(1):  gap = DIAGONAL_W'(512) - DIAGONAL_W'(offset);
+      ROW_W'(2):  gap = DIAGONAL_W'(1024) - DIAGONAL_W'(offset);
+      default:    gap = '0;
     endcase
+    half     = (owner.row == '0) ? radius : row_half(diagonal, gap, radius);
+
     lo_x     = owner.qx - $signed({{(Q_W - RADIUS_W) {1'b0}}, half});
     hi_x     = owner.qx + $signed({{(Q_W - RADIUS_W) {1'b0}}, half});
     lo_bin_x = lo_x[Q_W-1] ? '0 : lo_x[Q_W-1:OFF_W];
@@ -154,11 +162,10 @@ module apv_search_step
   endfunction
 
   // Clip the box of a circle to the bins of the frame
-  function automatic walk_t start_walk(
-      input walk_t owner, input logic [RADIUS_W-1:0] radius, input logic [DIAGONAL_W-1:0] diagonal,
-      input logic [BINX_W-1:0] x_last, input logic [BINY_W-1:0] y_last);
+  function automatic walk_t start_walk(input walk_t owner, input logic [RADIUS_W-1:0] radius,
+                                       input logic [BINX_W-1:0] x_last,
+                                       input logic [BINY_W-1:0] y_last);
     walk_t updated;
-    logic [OFF_W-1:0] offset;
     logic signed [BIN_COORD_W-1:0] centre_row;
     logic signed [Q_W-1:0] lo_x;
     logic signed [Q_W-1:0] hi_x;
@@ -194,14 +201,9 @@ module apv_search_step
     updated.by = lo_bin_y[BINY_W-1:0];
     updated.state = empty ? CTX_DRAIN : CTX_HEAD;
 
-    // Find the half-widths of the rows around the centre row, for a collecting walk
-    offset = owner.qy[OFF_W-1:0];
+    // Count rows from the centre row, for the half-widths of a collecting walk
     centre_row = owner.qy[Q_W-1:OFF_W];
     updated.row = ROW_W'($signed(lo_bin_y) - centre_row);
-    updated.half_above1 = row_half(diagonal, DIAGONAL_W'(offset) + 1'b1, radius);
-    updated.half_above2 = row_half(diagonal, DIAGONAL_W'(offset) + DIAGONAL_W'(513), radius);
-    updated.half_below1 = row_half(diagonal, DIAGONAL_W'(512) - DIAGONAL_W'(offset), radius);
-    updated.half_below2 = row_half(diagonal, DIAGONAL_W'(1024) - DIAGONAL_W'(offset), radius);
     if (!empty && owner.phase == PHASE_COLLECT) begin
       updated.state = CTX_ROW;
     end
@@ -284,16 +286,13 @@ module apv_search_step
       end
       CTX_BOX: begin
         if (owner.phase == PHASE_COST) begin
-          radius   = i_radius2;
-          diagonal = '1;
+          radius = i_radius2;
         end else if (owner.kind == JOB_ESTABLISHED) begin
-          radius   = i_radius1;
-          diagonal = i_diagonal1;
+          radius = i_radius1;
         end else begin
-          radius   = i_radius_near;
-          diagonal = i_diagonal_near;
+          radius = i_radius_near;
         end
-        computed = start_walk(owner, radius, diagonal, i_bins_x_last, i_bins_y_last);
+        computed = start_walk(owner, radius, i_bins_x_last, i_bins_y_last);
         // Skip the walk of a frame that stands in empty at the end of a run
         if ((owner.frame == WALK_K1 && i_empty_k1) || (owner.frame == WALK_K2 && i_empty_k2)) begin
           computed.state = CTX_DRAIN;
@@ -301,7 +300,8 @@ module apv_search_step
       end
       CTX_ROW: begin
         radius   = (owner.kind == JOB_ESTABLISHED) ? i_radius1 : i_radius_near;
-        computed = start_row(owner, radius, i_bins_x_last);
+        diagonal = (owner.kind == JOB_ESTABLISHED) ? i_diagonal1 : i_diagonal_near;
+        computed = start_row(owner, radius, diagonal, i_bins_x_last);
       end
       CTX_DRAIN: begin
         if (owner.phase == PHASE_COLLECT) begin
@@ -389,25 +389,21 @@ module apv_search_step
 
       // Write back only the fields a step can change
       if (i_compute_valid && i_compute_index == INDEX_W'(c)) begin
-        o_walk_nxt[c].state       = computed.state;
-        o_walk_nxt[c].qx          = computed.qx;
-        o_walk_nxt[c].qy          = computed.qy;
-        o_walk_nxt[c].base_x      = computed.base_x;
-        o_walk_nxt[c].base_y      = computed.base_y;
-        o_walk_nxt[c].phase       = computed.phase;
-        o_walk_nxt[c].frame       = computed.frame;
-        o_walk_nxt[c].bx          = computed.bx;
-        o_walk_nxt[c].by          = computed.by;
-        o_walk_nxt[c].bx_lo       = computed.bx_lo;
-        o_walk_nxt[c].bx_hi       = computed.bx_hi;
-        o_walk_nxt[c].by_hi       = computed.by_hi;
-        o_walk_nxt[c].row         = computed.row;
-        o_walk_nxt[c].half_above2 = computed.half_above2;
-        o_walk_nxt[c].half_above1 = computed.half_above1;
-        o_walk_nxt[c].half_below1 = computed.half_below1;
-        o_walk_nxt[c].half_below2 = computed.half_below2;
-        o_walk_nxt[c].sel         = computed.sel;
-        o_walk_nxt[c].kept        = computed.kept;
+        o_walk_nxt[c].state  = computed.state;
+        o_walk_nxt[c].qx     = computed.qx;
+        o_walk_nxt[c].qy     = computed.qy;
+        o_walk_nxt[c].base_x = computed.base_x;
+        o_walk_nxt[c].base_y = computed.base_y;
+        o_walk_nxt[c].phase  = computed.phase;
+        o_walk_nxt[c].frame  = computed.frame;
+        o_walk_nxt[c].bx     = computed.bx;
+        o_walk_nxt[c].by     = computed.by;
+        o_walk_nxt[c].bx_lo  = computed.bx_lo;
+        o_walk_nxt[c].bx_hi  = computed.bx_hi;
+        o_walk_nxt[c].by_hi  = computed.by_hi;
+        o_walk_nxt[c].row    = computed.row;
+        o_walk_nxt[c].sel    = computed.sel;
+        o_walk_nxt[c].kept   = computed.kept;
       end
 
       // Release a context once ranking has its result, or drop every job at once
