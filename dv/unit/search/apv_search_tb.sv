@@ -51,7 +51,26 @@ module apv_search_tb #(
     bit          directed;
     bit          measure;
     bit          fill;
+    bit          serial;
+    bit          walk_layout;
   } scenario_t;
+
+  // Position of one port's walk, followed from its reads and answers
+  typedef struct {
+    bit     open;
+    bit     waiting;
+    ps_op_e op;
+    int     addr;
+    int     bx;
+    int     by;
+    int     first_bx;
+    int     head_bx;
+    int     head_by;
+    int     next_record;
+    bit     pair_valid;
+    head_t  pair;
+    longint answered;
+  } walk_watch_t;
 
   // Expected claim of one job
   typedef struct {
@@ -82,6 +101,7 @@ module apv_search_tb #(
   ps_req_t    [PS_LANES-1:0] ps_req;
   logic       [PS_LANES-1:0] ps_rsp_valid;
   ps_rsp_t    [PS_LANES-1:0] ps_rsp;
+  head_t      [PS_LANES-1:0] ps_rsp_pair;
 
   // Store contents, every slot and word
   head_t                     head_mem          [   SLOTS] [STORE_WORDS];
@@ -124,22 +144,41 @@ module apv_search_tb #(
   bit                        abort_last;
 
   // Store port model: random ready, one grant per slot and array, answers in order per port at
-  // the read latency or later, and at most LATENCY + 1 reads unanswered per port
-  localparam int unsigned STORE_OUTSTANDING = LATENCY + 1;
-  logic    [PS_LANES-1:0] offer_ready_r;
-  int                     conflict_turn_r;
-  ps_rsp_t                answer_data       [PS_LANES][$];
-  longint                 answer_due        [PS_LANES][$];
-  logic    [PS_LANES-1:0] rsp_valid_r;
-  ps_rsp_t [PS_LANES-1:0] rsp_data_r;
-  longint                 late_answers;
+  // the read latency or later, and at most PS_READS_IN_FLIGHT reads unanswered per port
+  localparam int unsigned STORE_OUTSTANDING = PS_READS_IN_FLIGHT;
+  logic        [PS_LANES-1:0] offer_ready_r;
+  int                         conflict_turn_r;
+  ps_rsp_t                    answer_data       [PS_LANES] [$];
+  head_t                      answer_pair       [PS_LANES] [$];
+  longint                     answer_due        [PS_LANES] [$];
+  logic        [PS_LANES-1:0] rsp_valid_r;
+  ps_rsp_t     [PS_LANES-1:0] rsp_data_r;
+  head_t       [PS_LANES-1:0] rsp_pair_r;
+  longint                     late_answers;
+  longint                     junk_pairs;
 
   // Cycles with a job on offer and no free context in either lane, late answers in them, and
   // cycles in which the job port is still closed behind a context freed a cycle before
-  longint                 full_cycles;
-  longint                 full_late_answers;
-  longint                 reopen_cycles;
-  bit                     primed;
+  longint                     full_cycles;
+  longint                     full_late_answers;
+  longint                     reopen_cycles;
+  bit                         primed;
+
+  // Walks followed with one job in flight: reads timed from their answers and those that came
+  // late, head reads of a bin that came as a pair, untimed row starts of frame-(k+1) walks, and
+  // how often each pair case came up
+  walk_watch_t                watch             [PS_LANES];
+  longint                     watched_walks;
+  longint                     timed_reads;
+  longint                     late_reads;
+  longint                     pair_rereads;
+  longint                     row_starts;
+  longint                     row_start_gap_min;
+  longint                     row_start_gap_max;
+  longint                     row_chains;
+  longint                     pair_records;
+  longint                     pair_skips;
+  longint                     word_end_heads;
 
   apv_search #(
       .CONTEXTS(CONTEXTS)
@@ -159,7 +198,8 @@ module apv_search_tb #(
       .i_ps_req_ready(ps_req_ready),
       .o_ps_req      (ps_req),
       .i_ps_rsp_valid(ps_rsp_valid),
-      .i_ps_rsp      (ps_rsp)
+      .i_ps_rsp      (ps_rsp),
+      .i_ps_rsp_pair (ps_rsp_pair)
   );
 
   initial begin
@@ -611,6 +651,96 @@ module apv_search_tb #(
     queue_job(JOB_ESTABLISHED, 40 * 32, 40 * 32, 0, 256, 0);
   endtask
 
+  // Count the frame-(k+2) walks of a job, one per near particle or candidate it checks
+  function automatic int cost_walks(input job_t query);
+    longint near_d[$];
+    int     near_i[$];
+    longint px;
+    longint py;
+    longint q2x;
+    longint q2y;
+    int     c;
+    int     walks;
+    int     kept;
+    px = longint'(query.px);
+    py = longint'(query.py);
+    if (int'(query.rank) >= scene.max_cand || scene.empty_k2) return 0;
+    if (query.kind == JOB_ESTABLISHED) begin
+      near_list(ROLE_K1, px + longint'(query.vx), py + longint'(query.vy), r1_sq, near_d, near_i);
+      return (near_i.size() < scene.max_cand) ? near_i.size() : scene.max_cand;
+    end
+    near_list(ROLE_K1, px, py, rb_sq, near_d, near_i);
+    walks = 0;
+    kept  = 0;
+    for (int n = 0; n < near_i.size() && n < NEAR_CAP && kept < scene.max_cand; n++) begin
+      c   = near_i[n];
+      q2x = 2 * longint'(part_x[ROLE_K1][c]) - px;
+      q2y = 2 * longint'(part_y[ROLE_K1][c]) - py;
+      walks++;
+      if (nearest_k2(q2x, q2y) >= 0) kept++;
+    end
+    return walks;
+  endfunction
+
+  // Lay out 0 to 3 particles a bin in a fixed pattern, move them by a uniform flow into frame
+  // k+2, and aim jobs of both kinds at them. Keep only jobs that walk frame k+2 at most once, so
+  // that a port never meets two walks of one job.
+  task automatic build_walk_layout();
+    int   flow_x;
+    int   flow_y;
+    int   count;
+    int   x;
+    int   y;
+    int   px;
+    int   py;
+    int   skipped;
+    job_t query;
+    flow_x = 3 * 32;
+    flow_y = 2 * 32;
+
+    // Place the particles of both frames
+    for (int by = 0; by < bins_y; by++) begin
+      for (int bx = 0; bx < bins_x; bx++) begin
+        count = (3 * bx + by * by + by) % 5;
+        if (count > 3) count = 0;
+        for (int n = 0; n < count; n++) begin
+          x = 512 * bx + $urandom_range(511, 0);
+          y = 512 * by + $urandom_range(511, 0);
+          if (add_particle(ROLE_K1, x, y) < 0) continue;
+          x = x + flow_x + $urandom_range(64, 0) - 32;
+          y = y + flow_y + $urandom_range(64, 0) - 32;
+          void'(add_particle(ROLE_K2, x, y));
+        end
+      end
+    end
+    shuffle_role(ROLE_K1);
+    shuffle_role(ROLE_K2);
+    sort_role(ROLE_K1);
+    sort_role(ROLE_K2);
+
+    // Aim a one-point and an established job at every particle
+    skipped = 0;
+    for (int c = 0; c < role_count[ROLE_K1]; c++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        px         = part_x[ROLE_K1][c] - flow_x + $urandom_range(32, 0) - 16;
+        py         = part_y[ROLE_K1][c] - flow_y + $urandom_range(32, 0) - 16;
+        query      = '0;
+        query.kind = (kind == 0) ? JOB_ONE_POINT : JOB_ESTABLISHED;
+        query.px   = POS_W'(clamp(px, 0, 32 * (scene.width - 1)));
+        query.py   = POS_W'(clamp(py, 0, 32 * (scene.height - 1)));
+        query.vx   = (kind == 0) ? '0 : VEL_W'(flow_x);
+        query.vy   = (kind == 0) ? '0 : VEL_W'(flow_y);
+        if (cost_walks(query) > 1) begin
+          skipped++;
+          continue;
+        end
+        queue_job(query.kind, int'(query.px), int'(query.py), int'(query.vx), int'(query.vy), 0);
+      end
+    end
+    $display("[%0d] scenario %s: %0d jobs that walk frame k+2 more than once left out", cycle,
+             scene.name, skipped);
+  endtask
+
   // Build two frames of moving particles and the job list
   task automatic build_scene();
     int x_limit;
@@ -746,6 +876,7 @@ module apv_search_tb #(
     for (int q = 0; q < job_queue.size(); q++) job_queue[q].track = TRK_W'(q);
 
     if (scene.directed) build_directed();
+    if (scene.walk_layout) build_walk_layout();
 
     // Slots in a random order, the two spare ones holding frames of their own
     slots = '{0, 1, 2, 3};
@@ -802,11 +933,26 @@ module apv_search_tb #(
     end
   end
 
+  // Head of the next bin in the same word of four, as the store sends it with a head. A bin past
+  // the last bin column of the frame holds anything in the store, so it gets fresh junk here.
+  function automatic head_t head_pair(input int slot, input int addr);
+    int bx;
+    bx = addr & ((1 << BINX_W) - 1);
+    if (bx % PS_HEADS_PER_WORD == PS_HEADS_PER_WORD - 1) return '0;
+    if (bx + 1 >= bins_x) begin
+      junk_pairs++;
+      return head_t'($bits(head_t)'($urandom()));
+    end
+    return head_mem[slot][addr+1];
+  endfunction
+
   // Answer store requests in order, LATENCY cycles after acceptance or, held back, later
   always @(posedge clk) begin
     for (int lane = 0; lane < PS_LANES; lane++) begin
       ps_rsp_t data;
+      head_t   pair;
       data = ps_rsp_t'($bits(ps_rsp_t)'({$urandom(), $urandom()}));
+      pair = '0;
       if (rst_n && ps_req_valid[lane] && ps_req_ready[lane]) begin
         int slot;
         int addr;
@@ -831,6 +977,7 @@ module apv_search_tb #(
                  ));
           end
           data.head = head_mem[slot][addr];
+          pair      = head_pair(slot, addr);
         end else begin
           if (addr >= slot_count[slot]) begin
             fail($sformatf(
@@ -850,16 +997,22 @@ module apv_search_tb #(
           if (primed && job_valid && u_dut.lane_job_ready == '0) full_late_answers++;
         end
         answer_data[lane].push_back(data);
+        answer_pair[lane].push_back(pair);
         answer_due[lane].push_back(due);
       end
       if (!rst_n) begin
         answer_data[lane].delete();
+        answer_pair[lane].delete();
         answer_due[lane].delete();
       end
+
+      // Drive junk on the pair between answers, which the lane must not take
       rsp_valid_r[lane] <= 1'b0;
+      rsp_pair_r[lane]  <= head_t'($bits(head_t)'($urandom()));
       if (answer_due[lane].size() > 0 && answer_due[lane][0] <= cycle) begin
         void'(answer_due[lane].pop_front());
         rsp_data_r[lane]  <= answer_data[lane].pop_front();
+        rsp_pair_r[lane]  <= answer_pair[lane].pop_front();
         rsp_valid_r[lane] <= 1'b1;
       end
       offer_ready_r[lane] <= 1'(pct_hit(scene.store_ready_pct));
@@ -879,6 +1032,182 @@ module apv_search_tb #(
 
   assign ps_rsp_valid = rsp_valid_r;
   assign ps_rsp       = rsp_data_r;
+  assign ps_rsp_pair  = rsp_pair_r;
+
+  // Check that a read follows the answer it depends on in the next cycle
+  function automatic void time_read(input int port, input string what);
+    longint gap;
+    gap = cycle - watch[port].answered;
+    timed_reads++;
+    if (gap != 1) begin
+      late_reads++;
+      fail($sformatf(
+           "port %0d %s read %0d sent %0d cycles after the answer it follows, want 1",
+           port,
+           what,
+           watch[port].addr,
+           gap
+           ));
+    end
+  endfunction
+
+  // Take an answer into the walk of its port
+  function automatic void watch_answer(input int port, input ps_rsp_t data, input head_t pair);
+    int bx;
+    if (!watch[port].waiting) begin
+      fail($sformatf("port %0d answer with no read of its walk unanswered", port));
+      return;
+    end
+    watch[port].waiting  = 1'b0;
+    watch[port].answered = cycle;
+    if (watch[port].op == PS_HEAD) begin
+      bx                      = watch[port].addr & ((1 << BINX_W) - 1);
+      watch[port].pair_valid  = (bx % PS_HEADS_PER_WORD != PS_HEADS_PER_WORD - 1);
+      watch[port].pair        = pair;
+      watch[port].next_record = data.head.nonempty ? int'(data.head.index) : -1;
+    end else begin
+      watch[port].next_record = (int'(data.rec.next) < watch[port].addr) ? int'(data.rec.next) : -1;
+    end
+  endfunction
+
+  // Place a read in the walk of its port: the next record of a list, a record or skip taken
+  // from the pair, the next head of its row or the first of the next row, or the first read of
+  // a new walk
+  function automatic void watch_read(input int port, input ps_req_t req);
+    int addr;
+    int hx;
+    int hy;
+    bit k1;
+    bit fresh;
+    addr  = int'(req.addr);
+    hx    = addr & ((1 << BINX_W) - 1);
+    hy    = addr >> BINX_W;
+    k1    = (port < PS_LANES / 2);
+    fresh = 1'b0;
+    if (watch[port].waiting) begin
+      fail($sformatf("port %0d read %0d sent while the read before it is unanswered", port, addr));
+    end
+    watch[port].op   = req.op;
+    watch[port].addr = addr;
+
+    if (!watch[port].open) begin
+      fresh = 1'b1;
+    end else if (watch[port].next_record >= 0) begin
+      if (req.op == PS_REC && addr == watch[port].next_record) begin
+        time_read(port, "record");
+      end else begin
+        fail($sformatf(
+             "port %0d read %0d op %0d does not follow record %0d of its list",
+             port,
+             addr,
+             req.op,
+             watch[port].next_record
+             ));
+      end
+    end else if (req.op == PS_REC) begin
+      if (watch[port].pair_valid && watch[port].pair.nonempty
+          && addr == int'(watch[port].pair.index)) begin
+        pair_records++;
+        time_read(port, "pair record");
+        watch[port].bx         = watch[port].bx + 1;
+        watch[port].pair_valid = 1'b0;
+      end else begin
+        fail($sformatf("port %0d record read %0d follows no answer of its walk", port, addr));
+      end
+    end else if (hy == watch[port].by && hx > watch[port].bx) begin
+      if (watch[port].head_by == hy && watch[port].head_bx == hx - 1
+          && (hx - 1) % PS_HEADS_PER_WORD != PS_HEADS_PER_WORD - 1) begin
+        pair_rereads++;
+        fail($sformatf(
+             "port %0d head read of bin (%0d, %0d) right after that of bin (%0d, %0d), whose answer carried it",
+             port,
+             hx,
+             hy,
+             hx - 1,
+             hy
+             ));
+      end
+      if (hx == watch[port].bx + 2 && watch[port].pair_valid && !watch[port].pair.nonempty) begin
+        pair_skips++;
+      end else if (hx != watch[port].bx + 1) begin
+        fail($sformatf(
+             "port %0d head read of bin (%0d, %0d) skips a bin after bin (%0d, %0d)",
+             port,
+             hx,
+             hy,
+             watch[port].bx,
+             hy
+             ));
+      end
+      if (watch[port].bx % PS_HEADS_PER_WORD == PS_HEADS_PER_WORD - 1) word_end_heads++;
+      time_read(port, "head");
+    end else if (hy > watch[port].by && !k1 && hy == watch[port].by + 1
+                 && hx == watch[port].first_bx) begin
+      row_chains++;
+      time_read(port, "next row head");
+    end else if (hy > watch[port].by && k1) begin
+      // Leave the first head of a row of a frame-(k+1) walk untimed, because the lane clips
+      // that row to the circle in an arithmetic step before it reads
+      row_starts++;
+      if (row_start_gap_min < 0 || cycle - watch[port].answered < row_start_gap_min) begin
+        row_start_gap_min = cycle - watch[port].answered;
+      end
+      if (cycle - watch[port].answered > row_start_gap_max) begin
+        row_start_gap_max = cycle - watch[port].answered;
+      end
+    end else if (k1) begin
+      fail($sformatf(
+           "port %0d head read of bin (%0d, %0d) goes back from bin (%0d, %0d) in one walk",
+           port,
+           hx,
+           hy,
+           watch[port].bx,
+           watch[port].by
+           ));
+    end else begin
+      fresh = 1'b1;
+    end
+
+    // Open a walk at its first head, or move to the bin just read
+    if (fresh) begin
+      watched_walks++;
+      if (req.op != PS_HEAD) begin
+        fail($sformatf("port %0d walk starts with record read %0d", port, addr));
+      end
+      watch[port].open     = 1'b1;
+      watch[port].first_bx = hx;
+    end
+    if (req.op == PS_HEAD) begin
+      watch[port].bx      = hx;
+      watch[port].by      = hy;
+      watch[port].head_bx = hx;
+      watch[port].head_by = hy;
+    end
+    watch[port].pair_valid = (req.op == PS_REC) && watch[port].pair_valid;
+    watch[port].waiting    = 1'b1;
+  endfunction
+
+  // Follow the walks of a job in flight alone, restarting them at each new job
+  always @(posedge clk) begin
+    if (!rst_n || !scene.serial) begin
+      for (int port = 0; port < PS_LANES; port++) begin
+        watch[port].open    = 1'b0;
+        watch[port].waiting = 1'b0;
+      end
+    end else begin
+      if (!abort && job_valid && job_ready) begin
+        for (int port = 0; port < PS_LANES; port++) begin
+          if (watch[port].waiting) fail($sformatf("job taken with port %0d read unanswered", port));
+          watch[port].open    = 1'b0;
+          watch[port].waiting = 1'b0;
+        end
+      end
+      for (int port = 0; port < PS_LANES; port++) begin
+        if (rsp_valid_r[port]) watch_answer(port, rsp_data_r[port], rsp_pair_r[port]);
+        if (ps_req_valid[port] && ps_req_ready[port]) watch_read(port, ps_req[port]);
+      end
+    end
+  end
 
   // Offer queued jobs
   always @(posedge clk) begin
@@ -901,6 +1230,7 @@ module apv_search_tb #(
       job_valid <= 1'b0;
     end
     offer = !job_valid || (rst_n && job_ready);
+    if (scene.serial && claim_exp.size() > 0) offer = 1'b0;
     if (abort) begin
       job_valid <= 1'b0;
     end else if (offer && !hold_jobs && job_queue.size() > 0 && pct_hit(scene.job_pct) != 0) begin
@@ -1024,6 +1354,18 @@ module apv_search_tb #(
     full_late_answers = 0;
     reopen_cycles     = 0;
     primed            = 1'b0;
+    junk_pairs        = 0;
+    watched_walks     = 0;
+    timed_reads       = 0;
+    late_reads        = 0;
+    pair_rereads      = 0;
+    row_starts        = 0;
+    row_start_gap_min = -1;
+    row_start_gap_max = 0;
+    row_chains        = 0;
+    pair_records      = 0;
+    pair_skips        = 0;
+    word_end_heads    = 0;
     for (int lane = 0; lane < PS_LANES; lane++) begin
       reads[lane]       = 0;
       busy_cycles[lane] = 0;
@@ -1119,6 +1461,32 @@ module apv_search_tb #(
       if (full_late_answers == 0) fail("no late store answer while every context was busy");
       if (reopen_cycles == 0) fail("no context freed while the job port was full");
     end
+    if (scene.serial) begin
+      $display(
+          "[%0d] scenario %s: %0d walks, %0d reads timed from the answer they follow, %0d of them late, %0d head reads of a bin that came as a pair",
+          cycle, scene.name, watched_walks, timed_reads, late_reads, pair_rereads);
+      $display(
+          "[%0d] scenario %s: %0d records and %0d skips taken from pairs, %0d heads read past a word end, %0d next rows chained, %0d pairs of junk past the last bin column",
+          cycle, scene.name, pair_records, pair_skips, word_end_heads, row_chains, junk_pairs);
+      $display(
+          "[%0d] scenario %s: %0d row starts of frame-(k+1) walks left untimed, %0d to %0d cycles after their answers",
+          cycle, scene.name, row_starts, row_start_gap_min, row_start_gap_max);
+      if (late_reads > 0) begin
+        fail($sformatf("%0d reads of a walk came late", late_reads));
+      end
+      if (pair_rereads > 0) begin
+        fail($sformatf("%0d head reads of a bin that came as a pair", pair_rereads));
+      end
+      if (timed_reads == 0 || row_chains == 0) begin
+        fail("no read timed from its answer, or no next row chained");
+      end
+      if (pair_records == 0 || pair_skips == 0) begin
+        fail("no record or empty bin taken from a pair");
+      end
+      if (word_end_heads == 0 || junk_pairs == 0) begin
+        fail("no head read past a word end, or no pair past the last bin column");
+      end
+    end
     if (scene.measure && first_job_cycle >= 0) begin
       span = last_result_cycle - first_job_cycle + 1;
       $display(
@@ -1162,6 +1530,8 @@ module apv_search_tb #(
     s.directed         = 1'b0;
     s.measure          = 1'b0;
     s.fill             = 1'b0;
+    s.serial           = 1'b0;
+    s.walk_layout      = 1'b0;
     return s;
   endfunction
 
@@ -1255,6 +1625,30 @@ module apv_search_tb #(
       s.directed = 1'b1;
       run_scenario(s);
     end
+
+    // One job at a time on a known bin layout, with every walk read timed from its answer
+    s                  = base_scenario("walk_timing", 32'h3A1C);
+    s.width            = 200;
+    s.height           = 160;
+    s.r1               = 7'h17;
+    s.r2               = 7'h17;
+    s.rb               = 7'h24;
+    s.max_cand         = 1;
+    s.particles        = 0;
+    s.extras           = 0;
+    s.tracks           = 0;
+    s.stray_tracks     = 0;
+    s.one_points       = 0;
+    s.stray_one_points = 0;
+    s.edge_pct         = 0;
+    s.twin_pct         = 0;
+    s.exact_pct        = 0;
+    s.store_ready_pct  = 100;
+    s.out_ready_pct    = 100;
+    s.job_pct          = 100;
+    s.serial           = 1'b1;
+    s.walk_layout      = 1'b1;
+    run_scenario(s);
 
     // Both kinds mixed, bin edges, twins and border tracks
     s           = base_scenario("mixed_edges", 32'h0ED6E5);
@@ -1360,6 +1754,14 @@ module apv_search_tb #(
     s            = density_scenario("density_one_point_rank1", 32'h0DE8);
     s.one_points = 2048;
     s.fixed_rank = 1;
+    run_scenario(s);
+
+    // Start of a run at the largest legal radii
+    s            = density_scenario("density_one_point_widest", 32'h0DE9);
+    s.r1         = 7'h17;
+    s.r2         = 7'h17;
+    s.rb         = 7'h24;
+    s.one_points = 8192;
     run_scenario(s);
 
     // Steady linking: 8,192 established tracks
