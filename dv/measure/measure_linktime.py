@@ -15,8 +15,8 @@ import measure_case as mc  # noqa: E402
 import apv_records as rec  # noqa: E402
 
 TARGET_CYCLES = 400_000
-RESET_RADII = "r1 6 pixels and rb 20 pixels"
-MAX_RADII = "r1 7.5 pixels and rb 24 pixels"
+RESET_RADII = "r1 6, r2 2.5 and rb 20 pixels"
+MAX_RADII = "r1 7.5, r2 7.5 and rb 24 pixels"
 CASES = (
     ("link_time_rotating", RESET_RADII),
     ("link_time_rotating_max_radii", MAX_RADII),
@@ -24,6 +24,7 @@ CASES = (
     ("link_time_rotating_max_radii_c", MAX_RADII),
     ("link_time_rotating_max_radii_d", MAX_RADII),
     ("link_time_rotating_max_radii_e", MAX_RADII),
+    ("link_time_rotating_max_radii_dense", MAX_RADII),
 )
 SIMULATIONS_AT_ONCE = 3
 TAG = "measure-linktime"
@@ -219,7 +220,7 @@ def all_cases(build):
                f"first linking {first['cycles']} cycles with {first['tracks']} one-point tracks, worst "
                f"{worst['cycles']} cycles ({worst['name']}, {worst['tracks']} live tracks)")
 
-    # Take the worst first linking over the seeds of the largest radii
+    # Take the worst first linking over the cases of the largest radii
     largest = [outcome for outcome in outcomes if outcome[1] == MAX_RADII]
     measured = [outcome for outcome in largest if outcome[4] is not None]
     if measured:
@@ -227,11 +228,11 @@ def all_cases(build):
         first = figures["first"]
         tracks = [outcome[4]["first"]["tracks"] for outcome in measured]
         mc.say(TAG, f"worst first linking at {MAX_RADII} over {len(measured)} of {len(largest)} "
-               f"seeds: {first['cycles']} cycles (seed {seed}, {first['tracks']} one-point tracks), "
-               f"{min(tracks)} to {max(tracks)} one-point tracks over the seeds, specification's limit "
+               f"cases: {first['cycles']} cycles ({name}, seed {seed}, {first['tracks']} one-point tracks), "
+               f"{min(tracks)} to {max(tracks)} one-point tracks over the cases, specification's limit "
                f"{TARGET_CYCLES}")
     if len(measured) < len(largest):
-        mc.say(TAG, f"{len(largest) - len(measured)} seeds of the largest radii gave no figures")
+        mc.say(TAG, f"{len(largest) - len(measured)} cases of the largest radii gave no figures")
     return 1 if any(outcome[2] for outcome in outcomes) else 0
 
 

@@ -20,6 +20,7 @@ TAG = "measure-linktime-sweep"
 CONDITIONS = (
     ("A", "link_time_sweep_a", "the scene of link_time_rotating_max_radii"),
     ("B", "link_time_sweep_b", "8,192 particles 4 pixels apart, read noise 2 codes, no shot noise"),
+    ("C", "link_time_sweep_c", "8,192 particles 4 pixels apart, background 20 codes, read noise 2 codes, shot noise"),
 )
 
 
@@ -130,11 +131,11 @@ def sweep(build, seeds):
         if outcome["difference"]:
             mc.say(TAG, f"{outcome['name']}: {outcome['difference']}")
 
-    # Close with the spread of each condition and of both
+    # Close with the spread of each condition and of all of them
     for condition, template, text in CONDITIONS:
         summarize(f"condition {condition} ({template}, {text})",
                   [outcome for outcome in outcomes if outcome["condition"] == condition])
-    summarize("both conditions", outcomes)
+    summarize("all conditions", outcomes)
     failed = [outcome["name"] for outcome in outcomes if not passed(outcome)]
     if failed:
         mc.say(TAG, f"FAIL, {len(failed)} of {len(outcomes)} seeds: {', '.join(failed)}")
@@ -145,7 +146,8 @@ def sweep(build, seeds):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Measure the first linking at r1 7.5 and rb 24 pixels on many seeds.")
+    parser = argparse.ArgumentParser(
+        description="Measure the first linking at r1 7.5, r2 7.5 and rb 24 pixels on many seeds.")
     parser.add_argument("--seeds", type=int, default=30, help="scene seeds for each condition")
     parser.add_argument("--build", default=mc.environment_build())
     args = parser.parse_args()
