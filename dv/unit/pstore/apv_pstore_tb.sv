@@ -15,8 +15,9 @@ module apv_pstore_tb;
   localparam int unsigned BANKS = 4;
   localparam int unsigned FIT_REC_W = $bits(fit_rec_t);
   localparam int unsigned FIT_EOF_W = $bits(fit_eof_t);
-  localparam int unsigned SIDE_PER_WORD = 32;
-  localparam int unsigned HEADS_PER_WORD = 4;
+  localparam int unsigned RAMS = SLOTS * (BANKS + 1);
+  localparam int unsigned HISTORY = 64;
+  localparam int unsigned MEETINGS = 16;
 
   // Frame styles
   localparam int unsigned STYLE_RANDOM = 0;
@@ -32,6 +33,14 @@ module apv_pstore_tb;
     ps_op_e      op;
     int unsigned addr;
   } read_t;
+
+  // Read seen at the ports, with the cycle its RAM was granted once it is answered
+  typedef struct {
+    int unsigned port;
+    int unsigned ram;
+    int unsigned accepted;
+    int unsigned granted;
+  } visit_t;
 
   logic                      clk;
   logic                      rst_n;
@@ -49,45 +58,69 @@ module apv_pstore_tb;
   ps_req_t     [  PORTS-1:0] req;
   logic        [  PORTS-1:0] rsp_valid;
   ps_rsp_t     [  PORTS-1:0] rsp;
+  head_t       [  PORTS-1:0] rsp_pair;
 
-  logic                      port_valid       [PORTS];
-  ps_req_t                   port_req         [PORTS];
+  logic                      port_valid        [PORTS];
+  ps_req_t                   port_req          [PORTS];
 
   int unsigned               cycle;
   int unsigned               errors;
   int unsigned               checks;
-  int unsigned               max_wait         [PORTS];
+  int unsigned               max_wait          [PORTS];
   int unsigned               total_walked;
   int unsigned               blank_reads;
   int unsigned               close_reads;
 
+  // Port timing, from acceptances and answers alone
+  visit_t                    pending           [PORTS]        [            $];
+  int                        last_grant        [PORTS];
+  int unsigned               in_flight_max     [PORTS];
+  int unsigned               grant_cycle       [ RAMS]        [      HISTORY];
+  int unsigned               grant_port        [ RAMS]        [      HISTORY];
+  bit                        grant_seen        [ RAMS]        [      HISTORY];
+  visit_t                    recent            [ RAMS]        [     MEETINGS];
+  int unsigned               recent_count      [ RAMS];
+  int unsigned               timed_reads;
+  int unsigned               free_reads;
+  int unsigned               ram_waits;
+  int unsigned               port_waits;
+  int unsigned               together_meetings;
+  int unsigned               waiting_meetings;
+
+  // Pair checks by case
+  int unsigned               pairs_checked;
+  int unsigned               pairs_word_end;
+  int unsigned               pairs_row_end;
+  int unsigned               pairs_next_empty;
+  int unsigned               pairs_next_full;
+
   // Expected contents per slot, heads keyed by bin address
-  int unsigned               exp_frame        [SLOTS];
-  int unsigned               exp_width        [SLOTS];
-  int unsigned               exp_height       [SLOTS];
-  int unsigned               exp_count        [SLOTS];
-  link_t                     exp_link         [SLOTS];
-  fit_eof_t                  exp_eof          [SLOTS];
-  prec_t                     exp_rec          [SLOTS]        [MAX_PARTICLES];
-  int unsigned               exp_bin          [SLOTS]        [MAX_PARTICLES];
-  int unsigned               exp_head         [SLOTS]        [int unsigned];
+  int unsigned               exp_frame         [SLOTS];
+  int unsigned               exp_width         [SLOTS];
+  int unsigned               exp_height        [SLOTS];
+  int unsigned               exp_count         [SLOTS];
+  link_t                     exp_link          [SLOTS];
+  fit_eof_t                  exp_eof           [SLOTS];
+  prec_t                     exp_rec           [SLOTS]        [MAX_PARTICLES];
+  int unsigned               exp_bin           [SLOTS]        [MAX_PARTICLES];
+  int unsigned               exp_head          [SLOTS]        [int unsigned];
 
   // Frame being built
   int unsigned               build_slot;
   int unsigned               build_peaks;
-  int unsigned               build_last       [int unsigned];
+  int unsigned               build_last        [int unsigned];
 
   // Frame progress
-  fit_out_t                  entries          [    $];
+  fit_out_t                  entries           [    $];
   int unsigned               sent_frames;
   int unsigned               closed_frames;
   int unsigned               walked_frames;
-  int unsigned               close_queue      [    $];
+  int unsigned               close_queue       [    $];
   bit                        stop_traffic;
   int unsigned               send_gap;
 
   // Expected run ends, frame closed last or -1 for a run that closed none
-  int                        exp_stops        [    $];
+  int                        exp_stops         [    $];
   int unsigned               stops_seen;
   int unsigned               empty_stops_seen;
   int unsigned               closes_at_stop;
@@ -113,7 +146,8 @@ module apv_pstore_tb;
       .o_req_ready  (req_ready),
       .i_req        (req),
       .o_rsp_valid  (rsp_valid),
-      .o_rsp        (rsp)
+      .o_rsp        (rsp),
+      .o_rsp_pair   (rsp_pair)
   );
 
   initial clk = 1'b0;
@@ -139,6 +173,10 @@ module apv_pstore_tb;
     return value;
   endfunction
 
+  function automatic bit gap(input int unsigned percent);
+    return percent > 0 && $urandom_range(99) < percent;
+  endfunction
+
   function automatic int unsigned bins_of(input int unsigned pixels);
     return (pixels + 15) / 16;
   endfunction
@@ -146,6 +184,157 @@ module apv_pstore_tb;
   function automatic int unsigned bin_key(input int unsigned bx, input int unsigned by);
     return (by << BINX_W) | bx;
   endfunction
+
+  // Name the RAM of a read, the head array or one record bank of its slot
+  function automatic int unsigned ram_of(input ps_req_t request);
+    int unsigned part = (request.op == PS_HEAD) ? BANKS : int'(request.addr) % BANKS;
+    return int'(request.slot) * (BANKS + 1) + part;
+  endfunction
+
+  // Time one answered read. Its grant is PS_READ_LATENCY cycles before its answer. From its
+  // acceptance, or from the cycle after the grant of the read before it on its port, every cycle
+  // without its grant must see its RAM granted to another port, and no other port may take the
+  // RAM twice while it waits.
+  function automatic void time_answer(input visit_t visit);
+    int unsigned front = visit.accepted;
+    int unsigned turns[PORTS];
+    int unsigned place;
+    int unsigned known;
+    timed_reads++;
+    if (last_grant[visit.port] >= int'(front)) front = last_grant[visit.port] + 1;
+    last_grant[visit.port] = visit.granted;
+    if (visit.granted < front) begin
+      fail($sformatf(
+           "port %0d read accepted in cycle %0d answered %0d cycles later, PS_READ_LATENCY is %0d",
+           visit.port,
+           visit.accepted,
+           visit.granted + PS_READ_LATENCY - visit.accepted,
+           PS_READ_LATENCY
+           ));
+      return;
+    end
+
+    // Record the grant, one per RAM and cycle
+    place = visit.granted % HISTORY;
+    if (grant_seen[visit.ram][place] && grant_cycle[visit.ram][place] == visit.granted) begin
+      fail($sformatf(
+           "ports %0d and %0d granted RAM %0d in cycle %0d",
+           grant_port[visit.ram][place],
+           visit.port,
+           visit.ram,
+           visit.granted
+           ));
+    end
+    grant_seen[visit.ram][place] = 1'b1;
+    grant_cycle[visit.ram][place] = visit.granted;
+    grant_port[visit.ram][place] = visit.port;
+
+    // Check each cycle of waiting at the front of the port
+    turns = '{default: 0};
+    if (visit.granted - front >= HISTORY / 2) begin
+      fail($sformatf(
+           "port %0d read accepted in cycle %0d waited %0d cycles for RAM %0d",
+           visit.port,
+           visit.accepted,
+           visit.granted - front,
+           visit.ram
+           ));
+    end else begin
+      for (int unsigned waiting = front; waiting < visit.granted; waiting++) begin
+        int unsigned other;
+        place = waiting % HISTORY;
+        if (!grant_seen[visit.ram][place] || grant_cycle[visit.ram][place] != waiting) begin
+          fail($sformatf(
+               "port %0d read of cycle %0d answered after %0d cycles, RAM %0d free in cycle %0d",
+               visit.port,
+               visit.accepted,
+               visit.granted + PS_READ_LATENCY - visit.accepted,
+               visit.ram,
+               waiting
+               ));
+          break;
+        end
+        other = grant_port[visit.ram][place];
+        turns[other]++;
+        if (turns[other] > 1) begin
+          fail($sformatf(
+               "port %0d took RAM %0d twice while port %0d waited from cycle %0d",
+               other,
+               visit.ram,
+               visit.port,
+               front
+               ));
+        end
+      end
+    end
+    if (visit.granted - front > max_wait[visit.port]) max_wait[visit.port] = visit.granted - front;
+    if (visit.granted == visit.accepted) free_reads++;
+    if (front > visit.accepted) port_waits++;
+    if (visit.granted > front) ram_waits++;
+
+    // Count reads of other ports that met this one on its RAM
+    known = (recent_count[visit.ram] < MEETINGS) ? recent_count[visit.ram] : MEETINGS;
+    for (int index = 0; index < int'(known); index++) begin
+      visit_t other;
+      other = recent[visit.ram][index];
+      if (other.port == visit.port) continue;
+      if (other.accepted == visit.accepted) begin
+        together_meetings++;
+      end else if ((other.accepted < visit.accepted && other.granted >= visit.accepted)
+                   || (visit.accepted < other.accepted && visit.granted >= other.accepted)) begin
+        waiting_meetings++;
+      end
+    end
+    recent[visit.ram][recent_count[visit.ram]%MEETINGS] = visit;
+    recent_count[visit.ram]++;
+  endfunction
+
+  // Follow every port: reads in flight, answers in order of acceptance, each timed. A read counts
+  // as unanswered up to and including the cycle of its answer.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) begin
+        pending[port].delete();
+        last_grant[port] = -1;
+      end
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        bit          accept;
+        int unsigned in_flight;
+        visit_t      visit;
+        accept = req_valid[port] && req_ready[port];
+        in_flight = pending[port].size() + int'(accept);
+        if (in_flight > in_flight_max[port]) in_flight_max[port] = in_flight;
+        if (in_flight > PS_READS_IN_FLIGHT) begin
+          fail($sformatf(
+               "port %0d has %0d reads unanswered, PS_READS_IN_FLIGHT is %0d",
+               port,
+               in_flight,
+               PS_READS_IN_FLIGHT
+               ));
+        end
+        if (rsp_valid[port]) begin
+          if (pending[port].size() == 0) begin
+            fail($sformatf("port %0d answer without a read", port));
+          end else begin
+            visit = pending[port].pop_front();
+            visit.granted = cycle - PS_READ_LATENCY;
+            time_answer(visit);
+          end
+        end
+        if (pending[port].size() > 0
+            && cycle == pending[port][0].accepted + PS_READ_LATENCY + 4 * PORTS) begin
+          fail($sformatf(
+               "port %0d read accepted in cycle %0d not answered", port, pending[port][0].accepted
+               ));
+        end
+        if (accept) begin
+          pending[port].push_back('{port: port, ram: ram_of(req[port]), accepted: cycle,
+                                  granted: 0});
+        end
+      end
+    end
+  end
 
   // Start the entries of a frame
   task automatic begin_frame(input int unsigned frame, input int unsigned width,
@@ -321,65 +510,117 @@ module apv_pstore_tb;
     return result;
   endfunction
 
-  // One read at a time. The answer comes PS_READ_LATENCY cycles after acceptance, later by the
-  // cycles the read waits for its RAM.
+  // Check the pair of an answer, the head of the next bin of the same head word for a head read
+  // inside the geometry of a closed slot and zero otherwise, and count the cases it covers
+  function automatic void check_pair(input int unsigned port, input int unsigned slot,
+                                     input read_t read, input bit blank, input head_t pair);
+    head_t       want = '0;
+    int unsigned bx = read.addr & ((1 << BINX_W) - 1);
+    int unsigned by = read.addr >> BINX_W;
+    int unsigned across = bins_of(exp_width[slot]);
+    if (read.op == PS_HEAD && !blank && bx < across && by < bins_of(exp_height[slot])) begin
+      if (bx % PS_HEADS_PER_WORD == PS_HEADS_PER_WORD - 1) begin
+        pairs_word_end++;
+      end else if (bx + 1 == across) begin
+        pairs_row_end++;
+      end else if (exp_head[slot].exists(bin_key(bx + 1, by))) begin
+        want.nonempty = 1'b1;
+        want.index = PART_W'(exp_head[slot][bin_key(bx+1, by)]);
+        pairs_next_full++;
+      end else begin
+        pairs_next_empty++;
+      end
+    end
+    pairs_checked++;
+    if (pair != want) begin
+      fail($sformatf(
+           "port %0d slot %0d %s %0d pair %h, expected %h",
+           port,
+           slot,
+           read.op.name(),
+           read.addr,
+           pair,
+           want
+           ));
+    end
+  endfunction
+
+  // One read at a time. The port monitor times the answer exactly, and this only waits for it.
   task automatic access (input int unsigned port, input int unsigned slot, input read_t read,
-                         output ps_rsp_t result);
+                         output ps_rsp_t result, output head_t pair);
     int unsigned accepted;
-    int unsigned waited;
+    int unsigned offered = cycle;
     port_valid[port] = 1'b1;
     port_req[port]   = '{op: read.op, slot: SLOT_W'(slot), addr: PART_W'(read.addr)};
     #1;
     while (!req_ready[port]) begin
       @(negedge clk);
       #1;
+      if (cycle > offered + 4 * PORTS) begin
+        fail($sformatf("port %0d not ready for %0d cycles", port, cycle - offered));
+        port_valid[port] = 1'b0;
+        result = '0;
+        pair = '0;
+        return;
+      end
     end
     accepted = cycle;
     @(negedge clk);
     port_valid[port] = 1'b0;
-    for (int step = 1; step < PS_READ_LATENCY; step++) begin
-      if (rsp_valid[port])
-        fail($sformatf("port %0d response %0d cycles after acceptance", port, step));
-      @(negedge clk);
-    end
-    while (!rsp_valid[port] && cycle < accepted + PS_READ_LATENCY + PORTS) @(negedge clk);
+    while (!rsp_valid[port] && cycle < accepted + PS_READ_LATENCY + 4 * PORTS) @(negedge clk);
     if (!rsp_valid[port]) begin
-      fail(
-          $sformatf(
-          "port %0d response missing %0d cycles after acceptance", port, PS_READ_LATENCY + PORTS - 1
-          ));
+      fail($sformatf("port %0d read accepted in cycle %0d never answered", port, accepted));
+    end else if (cycle < accepted + PS_READ_LATENCY) begin
+      fail($sformatf("port %0d answered %0d cycles after acceptance", port, cycle - accepted));
     end
-    waited = cycle - accepted - PS_READ_LATENCY;
-    if (waited > max_wait[port]) max_wait[port] = waited;
     result = rsp[port];
+    pair   = rsp_pair[port];
   endtask
 
   // Reads back to back on one port, each checked against the expected answer. Reads of a slot
   // that is filling when they are accepted must come back blank. A read waits for its RAM from
   // the later of its earliest answer cycle and the cycle after the answer before it.
   task automatic stream(input int unsigned port, input int unsigned slot, input read_t reads[$],
-                        output int unsigned waits);
+                        output int unsigned waits, input int unsigned delay = 0,
+                        input int unsigned gap_percent = 0);
     int unsigned accepted_at          [$];
     read_t       wanted               [$];
     bit          blank                [$];
     int unsigned received = 0;
     int unsigned total = reads.size();
     int unsigned last_answer = 0;
+    bit          stuck = 1'b0;
     waits = 0;
     fork
       begin
+        repeat (delay) @(negedge clk);
         foreach (reads[index]) begin
+          int unsigned offered;
+          bit          idle;
+          idle = gap(gap_percent);
+          while (idle) begin
+            port_valid[port] = 1'b0;
+            @(negedge clk);
+            idle = gap(gap_percent);
+          end
+          if (stuck) break;
           port_valid[port] = 1'b1;
           port_req[port] = '{
               op: reads[index].op,
               slot: SLOT_W'(slot),
               addr: PART_W'(reads[index].addr)
           };
+          offered = cycle;
           #1;
-          while (!req_ready[port]) begin
+          while (!req_ready[port] && !stuck) begin
             @(negedge clk);
             #1;
+            if (cycle > offered + 4 * PORTS) begin
+              fail($sformatf("port %0d not ready for %0d cycles", port, cycle - offered));
+              stuck = 1'b1;
+            end
           end
+          if (stuck) break;
           accepted_at.push_back(cycle);
           wanted.push_back(reads[index]);
           blank.push_back(desc[slot].state == SLOT_FILLING);
@@ -388,8 +629,14 @@ module apv_pstore_tb;
         port_valid[port] = 1'b0;
       end
       begin
-        while (received < total) begin
+        while (received < total && !stuck) begin
           @(negedge clk);
+          if (!rsp_valid[port] && accepted_at.size() > 0
+              && cycle > accepted_at[0] + PS_READ_LATENCY + 4 * PORTS) begin
+            fail($sformatf(
+                 "port %0d read accepted in cycle %0d never answered", port, accepted_at[0]));
+            stuck = 1'b1;
+          end
           if (rsp_valid[port]) begin
             read_t       read;
             ps_rsp_t     want;
@@ -411,7 +658,6 @@ module apv_pstore_tb;
               waited = cycle - earliest;
             end
             waits += waited;
-            if (waited > max_wait[port]) max_wait[port] = waited;
             last_answer = cycle;
             want = filling ? '0 : expected(port, slot, read);
 
@@ -428,6 +674,7 @@ module apv_pstore_tb;
                    want
                    ));
             end
+            check_pair(port, slot, read, filling, rsp_pair[port]);
             if (filling) blank_reads++;
             received++;
             checks++;
@@ -441,6 +688,7 @@ module apv_pstore_tb;
   task automatic walk_rows(input int unsigned port, input int unsigned slot,
                            input int unsigned phase, ref int unsigned seen[]);
     ps_rsp_t result;
+    head_t   pair;
     for (int by = int'(phase); by < int'(bins_of(exp_height[slot])); by += 4) begin
       for (int bx = 0; bx < int'(bins_of(exp_width[slot])); bx++) begin
         int unsigned index;
@@ -449,11 +697,12 @@ module apv_pstore_tb;
         int unsigned key;
         read_t       read;
         read = '{op: PS_HEAD, addr: bin_key(bx, by)};
-        access (port, slot, read, result);
+        access (port, slot, read, result, pair);
         checks++;
         if (result != expected(port, slot, read)) begin
           fail($sformatf("slot %0d bin (%0d,%0d) head %h", slot, bx, by, result.head));
         end
+        check_pair(port, slot, read, 1'b0, pair);
         if (!result.head.nonempty) continue;
         index = int'(result.head.index);
         previous = MAX_PARTICLES;
@@ -471,8 +720,9 @@ module apv_pstore_tb;
             break;
           end
           read = '{op: PS_REC, addr: index};
-          access (port, slot, read, result);
+          access (port, slot, read, result, pair);
           checks++;
+          check_pair(port, slot, read, 1'b0, pair);
           seen[index]++;
           key = bin_key(bx, by);
           if ((result != expected(port, slot, read)) || (key != exp_bin[slot][index])) begin
@@ -499,10 +749,11 @@ module apv_pstore_tb;
         bx = $urandom_range(bins_of(exp_width[slot]) - 1);
         by = bins_of(exp_height[slot]);
       end
-      access (port, slot, '{op: PS_HEAD, addr: bin_key(bx, by)}, result);
+      access (port, slot, '{op: PS_HEAD, addr: bin_key(bx, by)}, result, pair);
       checks++;
       if (result.head.nonempty)
         fail($sformatf("slot %0d bin (%0d,%0d) outside the frame", slot, bx, by));
+      check_pair(port, slot, '{op: PS_HEAD, addr: bin_key(bx, by)}, 1'b0, pair);
     end
   endtask
 
@@ -574,12 +825,20 @@ module apv_pstore_tb;
   // Reads back to back on every port at once
   task automatic stream_all(input int unsigned slots[PORTS], input read_t reads[PORTS][$],
                             output int unsigned waits[PORTS]);
+    int unsigned delays[PORTS] = '{default: 0};
+    stream_staggered(slots, reads, delays, 0, waits);
+  endtask
+
+  // Reads on every port, each port starting after its own delay
+  task automatic stream_staggered(input int unsigned slots[PORTS], input read_t reads[PORTS][$],
+                                  input int unsigned delays[PORTS], input int unsigned gap_percent,
+                                  output int unsigned waits[PORTS]);
     fork
-      stream(0, slots[0], reads[0], waits[0]);
-      stream(1, slots[1], reads[1], waits[1]);
-      stream(2, slots[2], reads[2], waits[2]);
-      stream(3, slots[3], reads[3], waits[3]);
-      stream(4, slots[4], reads[4], waits[4]);
+      stream(0, slots[0], reads[0], waits[0], delays[0], gap_percent);
+      stream(1, slots[1], reads[1], waits[1], delays[1], gap_percent);
+      stream(2, slots[2], reads[2], waits[2], delays[2], gap_percent);
+      stream(3, slots[3], reads[3], waits[3], delays[3], gap_percent);
+      stream(4, slots[4], reads[4], waits[4], delays[4], gap_percent);
     join
   endtask
 
@@ -776,6 +1035,103 @@ module apv_pstore_tb;
     stream_all(slots, reads, waits);
   endtask
 
+  // Reads of one RAM of a slot, the head array when ram is BANKS and a record bank otherwise
+  function automatic void ram_reads(input int unsigned slot, input int unsigned count,
+                                    input int unsigned ram, output read_t reads[$]);
+    if (ram == BANKS || exp_count[slot] <= ram) random_reads(slot, count, int'(PS_HEAD), reads);
+    else bank_reads(slot, count, ram, reads);
+  endfunction
+
+  // Reads that meet on one RAM of a closed slot. They arrive together or while another port
+  // waits, and reads of random RAMs follow behind them on their ports. Last, every port streams
+  // random reads with gaps.
+  task automatic meeting_reads();
+    read_t       reads                               [PORTS] [$];
+    read_t       extra                               [    $];
+    int unsigned slots                               [PORTS];
+    int unsigned delays                              [PORTS];
+    int unsigned waits                               [PORTS];
+    int unsigned slot = 0;
+    int unsigned together_before = together_meetings;
+    int unsigned waiting_before = waiting_meetings;
+    for (int index = 1; index < int'(SLOTS); index++) begin
+      if (exp_count[index] > exp_count[slot]) slot = index;
+    end
+    $display("reads meeting on one RAM of slot %0d", slot);
+    slots = '{default: slot};
+
+    // Send one read from every port in the same cycle, on the head array and on each bank
+    for (int ram = 0; ram <= int'(BANKS); ram++) begin
+      for (int port = 0; port < PORTS; port++) ram_reads(slot, 1, ram, reads[port]);
+      stream_all(slots, reads, waits);
+    end
+
+    // Start some ports together and others a cycle or two later, on one RAM
+    repeat (40) begin
+      int unsigned ram;
+      ram = $urandom_range(BANKS);
+      for (int port = 0; port < PORTS; port++) begin
+        delays[port] = $urandom_range(2);
+        reads[port].delete();
+        if ($urandom_range(4) == 0) continue;
+        ram_reads(slot, $urandom_range(3, 1), ram, reads[port]);
+        random_reads(slot, $urandom_range(3), -1, extra);
+        foreach (extra[index]) reads[port].push_back(extra[index]);
+      end
+      stream_staggered(slots, reads, delays, 0, waits);
+    end
+
+    // Stream random reads with gaps on every port
+    delays = '{default: 0};
+    repeat (4) begin
+      for (int port = 0; port < PORTS; port++) random_reads(slot, 48, -1, reads[port]);
+      stream_staggered(slots, reads, delays, 30, waits);
+    end
+    $display("meeting reads: %0d arrived together with another, %0d while another waited",
+             together_meetings - together_before, waiting_meetings - waiting_before);
+    if (together_meetings == together_before || waiting_meetings == waiting_before) begin
+      fail("meeting reads did not meet");
+    end
+  endtask
+
+  // Send a frame whose bin rows end inside a head word, with a third of its bins empty. Its
+  // heads are read back to back on one port, row by row and one bin past each row, before the
+  // walk.
+  task automatic pair_frame();
+    int unsigned slot = sent_frames % SLOTS;
+    int unsigned across = MAX_WIDTH / 16;
+    int unsigned width;
+    int unsigned height = MAX_HEIGHT / 2;
+    int unsigned waits;
+    read_t       reads                      [$];
+    if (across % PS_HEADS_PER_WORD == 0) across--;
+    width = 16 * (across - 1) + 4;
+    begin_frame(sent_frames, width, height);
+    for (int by = 0; by < int'(bins_of(height)); by++) begin
+      for (int bx = 0; bx < int'(across); bx++) begin
+        int unsigned y;
+        y = (16 * by + 8 < int'(height)) ? 16 * by + 8 : height - 1;
+        if ((bx + 2 * by) % 3 == 0 || exp_count[slot] == MAX_PARTICLES) continue;
+        add_peak(16 * bx + 2, y, 0, 0);
+      end
+    end
+    end_frame(1'b0);
+    $display("pair frame %0d: %0dx%0d, %0d bins across, %0d records", sent_frames, width, height,
+             across, exp_count[slot]);
+    send_entries(0);
+    wait_close();
+    sent_frames++;
+    closed_frames = sent_frames;
+    for (int by = 0; by < int'(bins_of(height)); by++) begin
+      for (int bx = 0; bx <= int'(across); bx++) begin
+        reads.push_back('{op: PS_HEAD, addr: bin_key(bx, by)});
+      end
+    end
+    stream(2, slot, reads, waits);
+    walk_frame(sent_frames - 1);
+    walked_frames = sent_frames;
+  endtask
+
   // Send one directed frame and read it in the cycle of its close pulse. Reads of the filling
   // slot meanwhile come back blank.
   task automatic directed_frame(input int unsigned width, input int unsigned height,
@@ -940,6 +1296,7 @@ module apv_pstore_tb;
   // Reset at a random point of a frame, then send and read in the first cycle after it
   task automatic reset_mid_frame();
     ps_rsp_t result;
+    head_t   pair;
     make_frame(sent_frames, STYLE_RANDOM);
     fork
       send_entries(0);
@@ -951,7 +1308,7 @@ module apv_pstore_tb;
 
     // An empty slot has no bins
     fork
-      access (0, 1, '{op: PS_HEAD, addr: 0}, result);
+      access (0, 1, '{op: PS_HEAD, addr: 0}, result, pair);
       begin
         // A run end before any frame closed is empty
         exp_stops.push_back(-1);
@@ -961,7 +1318,7 @@ module apv_pstore_tb;
         sent_frames = 1;
       end
     join
-    if (result.head.nonempty) fail("empty slot returned a head");
+    if (result.head.nonempty || pair != '0) fail("empty slot returned a head");
     while (close_queue.size() == 0) @(negedge clk);
     walk_frame(close_queue.pop_front());
     walked_frames = 1;
@@ -969,6 +1326,7 @@ module apv_pstore_tb;
 
   initial begin
     int unsigned seed;
+    int unsigned most_in_flight;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -981,6 +1339,20 @@ module apv_pstore_tb;
     total_walked = 0;
     blank_reads = 0;
     close_reads = 0;
+    most_in_flight = 0;
+    timed_reads = 0;
+    free_reads = 0;
+    ram_waits = 0;
+    port_waits = 0;
+    together_meetings = 0;
+    waiting_meetings = 0;
+    pairs_checked = 0;
+    pairs_word_end = 0;
+    pairs_row_end = 0;
+    pairs_next_empty = 0;
+    pairs_next_full = 0;
+    recent_count = '{default: 0};
+    grant_seen = '{default: 1'b0};
     stops_seen = 0;
     empty_stops_seen = 0;
     closes_at_stop = 0;
@@ -989,8 +1361,10 @@ module apv_pstore_tb;
     in_entry = '0;
     for (int port = 0; port < PORTS; port++) begin
       port_valid[port] = 1'b0;
-      port_req[port]   = '0;
-      max_wait[port]   = 0;
+      port_req[port] = '0;
+      max_wait[port] = 0;
+      in_flight_max[port] = 0;
+      last_grant[port] = -1;
     end
     $display("apv_pstore_tb: %0dx%0d, %0d particles, seed %0d", MAX_WIDTH, MAX_HEIGHT,
              MAX_PARTICLES, seed);
@@ -1000,17 +1374,38 @@ module apv_pstore_tb;
 
     run_frames(FRAMES, seed % STYLES);
     parallel_slots();
+    pair_frame();
+    meeting_reads();
     buffer_words();
     reset_mid_word();
     $display("reset in mid-frame");
     reset_mid_frame();
     run_frames(SLOTS + 1, 0);
     parallel_slots();
+    meeting_reads();
 
     for (int port = 0; port < PORTS; port++) begin
-      $display("port %0d waited at most %0d cycles for a grant", port, max_wait[port]);
+      $display(
+          "port %0d waited at most %0d cycles for a grant and had at most %0d reads unanswered",
+          port, max_wait[port], in_flight_max[port]);
       if (max_wait[port] > PORTS - 1) fail($sformatf("port %0d starved", port));
+      if (in_flight_max[port] > most_in_flight) most_in_flight = in_flight_max[port];
     end
+    if (most_in_flight != PS_READS_IN_FLIGHT)
+      fail("no port reached PS_READS_IN_FLIGHT reads unanswered");
+    $display(
+        "%0d reads timed: %0d answered at once, %0d waited for their RAM, %0d behind their port",
+        timed_reads, free_reads, ram_waits, port_waits);
+    $display("%0d pairs of reads met on one RAM arriving together, %0d with one of them waiting",
+             together_meetings, waiting_meetings);
+    if (free_reads == 0 || ram_waits == 0 || port_waits == 0) fail("read timing cases not covered");
+    if (together_meetings == 0 || waiting_meetings == 0) fail("meeting reads not covered");
+    $display(
+        "%0d pairs checked: %0d word ends, %0d row ends in a word, next bin empty %0d, full %0d",
+        pairs_checked, pairs_word_end, pairs_row_end, pairs_next_empty, pairs_next_full);
+    if (pairs_word_end == 0 || pairs_row_end == 0)
+      fail("pair cases at word and row ends not covered");
+    if (pairs_next_empty == 0 || pairs_next_full == 0) fail("pair cases inside a word not covered");
     $display("%0d run ends, %0d of them empty, %0d blank reads of a filling slot", stops_seen,
              empty_stops_seen, blank_reads);
     if (exp_stops.size() != 0) fail($sformatf("%0d run ends never came", exp_stops.size()));
