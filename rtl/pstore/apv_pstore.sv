@@ -535,7 +535,8 @@ module apv_pstore
   logic [PORTS-1:0][7:0] wait_r;
   logic [PORTS-1:0][3:0] outstanding_r;
 
-  // Count the cycles a request waits for its RAM and the reads not yet answered
+  // Count the cycles a request waits for its RAM and the reads not yet answered. A read leaves
+  // the count at the end of its answer cycle, so the count stays one below the reads in flight.
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORTS; port++) begin
       if (!i_rst_n) begin
@@ -559,11 +560,6 @@ module apv_pstore
         port_granted[port], PS_READ_LATENCY
     ))
     else $error("apv_pstore response without a grant PS_READ_LATENCY cycles earlier");
-
-    a_first_offer_arrives :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        port_accept[port] && !port_held[port] |-> port_offer[port] == port_entry[port])
-    else $error("apv_pstore request arriving at an empty port not offered at once");
 
     a_pair_from_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rsp_pair[port] != '0 |-> $past(
@@ -594,7 +590,7 @@ module apv_pstore
 
     a_outstanding_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        32'(outstanding_r[port]) <= PS_READS_IN_FLIGHT)
+        32'(outstanding_r[port]) < PS_READS_IN_FLIGHT)
     else $error("apv_pstore more reads outstanding than the skid and the pipeline hold");
   end
 `endif

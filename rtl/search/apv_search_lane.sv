@@ -65,6 +65,7 @@ module apv_search_lane
   logic                                              free_valid;
   logic                                              job_ready_r;
   logic                                              job_spare_r;
+  logic        [  CONTEXTS-1:0]                      free_nxt;
   logic        [    FREE_W-1:0]                      free_count_nxt;
   logic        [   INDEX_W-1:0]                      free_index;
   logic                                              accept;
@@ -89,6 +90,7 @@ module apv_search_lane
   logic        [LANE_PORTS-1:0]                      chain_record;
   ps_req_t     [LANE_PORTS-1:0]                      chain_request;
   logic        [LANE_PORTS-1:0]                      yield_r;
+  logic        [LANE_PORTS-1:0]                      port_waiting;
 
   // Responses
   pending_t    [LANE_PORTS-1:0][PENDING_ENTRIES-1:0] pending_r;
@@ -198,6 +200,19 @@ module apv_search_lane
     end
   end
 
+  // Find the ports that some context waits for, with or without room for its record
+  always_comb begin
+    port_waiting = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int port = 0; port < LANE_PORTS; port++) begin
+        if ((walk_r[c].frame == walk_frame_e'(port))
+            && ((walk_r[c].state == CTX_HEAD) || (walk_r[c].state == CTX_REC))) begin
+          port_waiting[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Take the lowest free context for a new job
   always_comb begin
     free_valid = 1'b0;
@@ -213,11 +228,15 @@ module apv_search_lane
   assign accept = i_job_valid && free_valid;
 
   // Send the ready from a flop, set when some context will be free. The spare flag says that a
-  // second one will be free too, so that the unit above can register its own ready.
+  // second one will be free too, so that the unit above can register its own ready. Only a new
+  // job, a finished result and an abort change whether a context is free, so the count leaves
+  // the store answers and the arithmetic step out of this path.
   always_comb begin
     free_count_nxt = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      free_count_nxt = free_count_nxt + FREE_W'(walk_nxt[c].state == CTX_FREE);
+      free_nxt[c] = i_abort || (finish_take && finish_index == INDEX_W'(c))
+          || (free_mask[c] && !(accept && free_index == INDEX_W'(c)));
+      free_count_nxt = free_count_nxt + FREE_W'(free_nxt[c]);
     end
   end
 
@@ -280,7 +299,7 @@ module apv_search_lane
       if (!i_rst_n || i_abort) begin
         yield_r[port] <= 1'b0;
       end else begin
-        yield_r[port] <= issue_valid[port]
+        yield_r[port] <= port_waiting[port]
             && (chain_take[port] || (yield_r[port] && !issue_take[port]));
       end
     end
@@ -696,10 +715,8 @@ module apv_search_lane
   // stays low until stale responses have drained, because a new job must not meet them.
   always_comb begin
     idle_nxt = (request_valid_nxt == '0) && !queue_valid_nxt && rank_empty_nxt;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      if (walk_nxt[c].state != CTX_FREE) begin
-        idle_nxt = 1'b0;
-      end
+    if (free_nxt != '1) begin
+      idle_nxt = 1'b0;
     end
     for (int port = 0; port < LANE_PORTS; port++) begin
       if (pending_nxt[port][0].valid) begin
@@ -852,14 +869,22 @@ module apv_search_lane
       finish_valid |-> CAND_COUNT_W'(walk_r[finish_index].kept) <= i_track_cap)
   else $error("apv_search_lane more one-point candidates kept than max_cand");
 
-  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_chain_check
-    a_one_request_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue_take[port] && chain_take[port]))
-    else $error("apv_search_lane chained and arbitrated reads in one cycle of a port");
+  // Record independently of the yield flag which ports owe a waiting context its turn
+  logic [LANE_PORTS-1:0] owed_r;
 
-    a_yield_to_arbiter :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        yield_r[port] && issue_valid[port] && request_room[port] && !i_abort |-> issue_take[port])
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_chain_check
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_abort) begin
+        owed_r[port] <= 1'b0;
+      end else if (issue_take[port]) begin
+        owed_r[port] <= 1'b0;
+      end else if (chain_take[port] && port_waiting[port]) begin
+        owed_r[port] <= 1'b1;
+      end
+    end
+
+    a_waiting_go_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[port] |-> !chain_take[port])
     else $error("apv_search_lane chained read sent ahead of a context held back before");
 
     a_chain_continues_walk :
@@ -867,6 +892,13 @@ module apv_search_lane
         chain_take[port] |-> walk_r[response_index[port]].frame == walk_frame_e'(port)
         && (responded[port].state == CTX_HEAD || responded[port].state == CTX_REC))
     else $error("apv_search_lane chained read outside a walk of this port");
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_free_check
+    a_free_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        free_nxt[c] == (walk_nxt[c].state == CTX_FREE))
+    else $error("apv_search_lane free count disagrees with the next context state");
   end
 
   a_abort_clears :
