@@ -901,6 +901,48 @@ module apv_search_lane
     else $error("apv_search_lane free count disagrees with the next context state");
   end
 
+  // Measure how far each bin answered to a collecting walk lies from the walk centre
+  logic [LANE_PORTS-1:0][Q_W:0] bin_reach;
+  logic [LANE_PORTS-1:0] collect_head;
+
+  for (genvar port = 0; port < LANE_PORTS; port++) begin : g_walk_check
+    always_comb begin
+      logic signed [Q_W:0] centre_x;
+      logic signed [Q_W:0] centre_y;
+      logic signed [Q_W:0] lo_x;
+      logic signed [Q_W:0] lo_y;
+      logic signed [Q_W:0] gap_x;
+      logic signed [Q_W:0] gap_y;
+      centre_x = (Q_W + 1)'(walk_r[response_index[port]].qx);
+      centre_y = (Q_W + 1)'(walk_r[response_index[port]].qy);
+      lo_x = $signed((Q_W + 1)'(walk_r[response_index[port]].bx) << OFF_W);
+      lo_y = $signed((Q_W + 1)'(walk_r[response_index[port]].by) << OFF_W);
+      gap_x = '0;
+      gap_y = '0;
+      if (centre_x < lo_x) gap_x = lo_x - centre_x;
+      else if (centre_x > lo_x + (Q_W + 1)'(511)) gap_x = centre_x - lo_x - (Q_W + 1)'(511);
+      if (centre_y < lo_y) gap_y = lo_y - centre_y;
+      else if (centre_y > lo_y + (Q_W + 1)'(511)) gap_y = centre_y - lo_y - (Q_W + 1)'(511);
+      bin_reach[port] = gap_x + gap_y;
+      collect_head[port] = response_live[port] && response_op[port] == PS_HEAD
+          && walk_r[response_index[port]].phase == PHASE_COLLECT;
+    end
+
+    // A collecting walk reads only bins that hold a point with |dx| + |dy| <= sqrt(2 r^2)
+    a_collect_bin_in_reach :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        collect_head[port] |-> bin_reach[port] <= (Q_W + 1)'(
+        (walk_r[response_index[port]].kind == JOB_ESTABLISHED) ? diagonal1_r : diagonal_near_r))
+    else $error("apv_search_lane collecting walk read a bin beyond its clipping diamond");
+
+    // Keep the wait state of a context in step with the kind of read it waits for
+    a_wait_state_matches_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        response_live[port] |-> (walk_r[response_index[port]].state == CTX_HEAD_WAIT)
+        == (response_op[port] == PS_HEAD))
+    else $error("apv_search_lane context waits in the state of the other kind of read");
+  end
+
   a_abort_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> &free_mask)
   else $error("apv_search_lane abort left a context busy");
