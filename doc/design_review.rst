@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4, and a review of the revision that replaced births by one-point tracks and mapped the storage to the SRAM macros added findings 13 to 17. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Every covering test named here exists and passes.
+The architecture was reviewed before design work by working concrete cases through it. Each finding below gives the failing case, its severity, the fix in the design and the test or run that covers it. A second review of the plan added cases R1 to R4, and a review of the revision that replaced births by one-point tracks and mapped the storage to the SRAM macros added findings 13 to 17. A review of the change that shortened the store's reads and chained the reads of a search walk, made to bring the first linking at the largest radii under its limit, added findings 18 and 19. A test named here is a case in ``dv/tests/cases`` run by ``make test`` unless stated otherwise. Every covering test named here exists and passes.
 
 Findings
 --------
@@ -120,3 +120,13 @@ Findings
      - medium
      - An update-only pass over the first frame f0 starts its one-point tracks, with a batch of its own, and linking f0 links them.
      - ``first_frame_of_run`` (after reset and after a stop), with the exactly-once check
+   * - 18
+     - With the rows of a collecting walk clipped in the row step, the ready of a search lane counted its free contexts from the next walk state, so the row clipping and the store answers lay in front of the ready flops. Synthesis of the lane alone gave -22.6 ps at 480 MHz.
+     - high
+     - A lane counts its free contexts from the new job, the taken result and the abort, the only events that free or fill a context. Assertion ``a_free_next`` checks the count against the next walk state in every cycle.
+     - ``make synth``, ``make pnr BLOCK=apv_search`` (the lane), ``make unit-search``
+   * - 19
+     - The flag that lets waiting contexts go ahead of chained reads dropped when a waiting context lost its room for a record answer, so chained reads passed those contexts again (about 10,000 times a port in one run of the search testbench), against the rule that the waiting contexts go first until one of them has sent its read.
+     - low
+     - The flag holds while any context waits for the port. No starvation was seen either way (at most 42 cycles in the waiting states).
+     - ``make unit-search`` with assertion ``a_waiting_go_first``

@@ -13,27 +13,19 @@ Missed targets and checks not run
    * - Item
      - Reason and best figure
    * - Timing at 480 MHz
-     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +115.8 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +116.9 ps, +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
+     - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +22.4 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +115.8 ps, +73.0 ps, +116.9 ps, +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently, so this path has little margin in synthesis. It had no negative slack in the layout of ``apv_tracks``. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
      - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
 
-       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1), ``apv_tracks`` (44cb774) and the search lane (2e87568) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). Those of ``apv_tracks`` and the search lane have not been simulated, and ``make gls-routed`` has no setting for the lane. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
-       - ``apv_pstore`` (2e2470d) has a die sized to its macros, with the macros in facing columns. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of its session. A hold margin of 10 ps is set for the next run but was not laid out. Its RTL is unchanged since.
+       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1), ``apv_tracks`` (44cb774) and the search lane (a73881a) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). Those of ``apv_tracks`` and the search lane have not been simulated, and ``make gls-routed`` has no setting for the lane. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
+       - ``apv_pstore`` (2e2470d) has a die sized to its macros, with the macros in facing columns. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of its session. A hold margin of 10 ps is set for the next run but was not laid out. Its RTL has changed since (a73881a: reads offered to the RAM arbiters in the cycle they arrive, and the pair head). The current RTL maps to 39,782 cells in the flow and has +257.4 ps of setup slack at its floorplan, and it has not been laid out further.
        - ``apv_search`` stopped at the start of its own flow synthesis: reading the lane as a black box, Yosys reported that ``apv_search_lane`` in ``g_lane[1].u_lane`` has no parameter named ``port`` (a generate loop variable of the lane), and the cause was not investigated. The top has not been run, because it reads the abstracts of every block.
    * - CI run time
      - ``.ci/run`` took 34.9 minutes on a clean clone of beeff4f (the RTL of main) with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of the search lane on 7 threads at the same time. On an otherwise idle machine its make step took 680 s (78a330f, before the search lane changes). Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
-   * - Linking time at a larger r2
-     - The linking time was measured at r2 2.5 pixels, its reset value, only. ``make measure-linktime`` and ``make measure-linktime-sweep`` meet the specification's limit of 400,000 cycles at r1 and rb up to their largest legal values (7.5 and 24 pixels), where the first linking of a run took at most 377,934 cycles over 65 scenes (Arua-PTV measured results, Linking time). That figure is the worst of the scenes that were run and no proof for every scene. A larger r2 (legal up to 7.5 pixels) makes each continuation walk of frame k+2 read more bins, and its linking time was not measured.
-
-Behaviour to be aware of
-------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+   * - Linking time at the largest radii
+     - ``make measure-linktime`` and ``make measure-linktime-sweep`` meet the specification's limit of 400,000 cycles at r1, r2 and rb at their largest legal values (7.5, 7.5 and 24 pixels), where the first linking of a run is the longest (Arua-PTV measured results, Linking time). Over 66 scenes, the seven cases of ``make measure-linktime`` and 60 seeds in three scene conditions, it took 339,759 to 359,701 cycles, the worst 40,299 cycles below the limit. That figure is the worst of the scenes that were run and no proof for every scene. The same scenes missed the limit by up to 54,432 cycles on the RTL before the store answered reads sooner and the search lanes chained their reads.
    * - Item
      - Reason
    * - Counts lost after a very long host stall
@@ -81,7 +73,7 @@ Weaknesses found
    * - Mutant table order
      - The first mutant table was drawn and frozen before any run but committed after the first runs. It was committed unchanged.
    * - Gate-level simulation
-     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on the netlist of 8e0b72f (208,071 cells), before the block outputs were registered, which also leaves reset from X in Icarus with every control output known. It has not been run on the current RTL. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1 and the routed ``apv_regs`` and ``apv_fit`` from e307865 pass three runs each, the routed ``apv_detect`` from dc92796 passes 28, and ``apv_pstore`` passes on its netlist after global route. No routed netlist of ``apv_tracks``, ``apv_ingest`` (no unit testbench) or ``apv_search`` has been simulated, ``gls-routed`` does not link the lane macro of ``apv_search``, and the tracks modes added in this release (the late search idle, and the clear and read at the EOB push) have not run at gate level. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
+     - ``make gls`` runs ``vortex_small`` and ``reset_mid_frame`` on the synthesized netlist in Verilator. Both pass against the model on the netlist of 8e0b72f (208,071 cells), before the block outputs were registered, which also leaves reset from X in Icarus with every control output known. It has not been run on the current RTL. Verilator can only take the netlist after Yosys has flattened every cell into gates, and the PDK's flop model, a UDP with timing checks, is replaced there by a plain rising-edge flop. That run is two-state and without delays, and its C++ is compiled at ``-O0``. The reset from X is checked in Icarus with the PDK's own cell models, but with every input idle. ``make gls-routed`` runs the unit testbench of one laid-out block on its netlist in the same way. The routed ``apv_assign`` from 32023d1 and the routed ``apv_regs`` and ``apv_fit`` from e307865 pass three runs each, the routed ``apv_detect`` from dc92796 passes 28, and ``apv_pstore`` of 2e2470d, before the store read change, passes on its netlist after global route. No routed netlist of ``apv_tracks``, ``apv_ingest`` (no unit testbench) or ``apv_search`` has been simulated, ``gls-routed`` does not link the lane macro of ``apv_search``, and the tracks modes added in this release (the late search idle, and the clear and read at the EOB push) have not run at gate level. The routed runs are two-state and without delays, so the clock tree and hold buffers reduce to wires. They run at full size only, which leaves out the small-table runs and the full, gap, lost and stoplost modes of the tracks testbench, and the signals that a testbench reads inside a block come from an RTL copy of the block, not from the netlist.
    * - Registered search ready
      - ``apv_search`` registers its job ready from the lane readies and a spare flag of each lane, which is set while a lane will still have a free context after taking a job. A copy of the design without the spare flag passed ``make unit-search`` and took about the same number of cycles in its scenarios (for example 300,637 against 300,698), so no test depends on that path, and its linking time benefit was not shown. Two of the new assertions are true by construction and check little: ``a_ready_one_late`` of ``apv_search`` leaves the spare flag out, and ``a_perf_only_after_eob`` of ``apv_tracks_batch`` repeats the register it checks.
    * - Register file collisions
@@ -102,3 +94,5 @@ Weaknesses found
      - The AXI4-Lite slave takes one write and one read at a time, and its readies follow the state of each channel (Arua-PTV interface, Ports). The specification did not state this until this release. ``make unit-regs`` checks it at the ports of ``apv_regs`` every cycle, as the earlier testbench of the block's designer did.
    * - Search context range checks
      - Each search lane has eight contexts, which use every value of the 3-bit context tag, so ``a_context_range`` of ``apv_search_lane``, ``a_busy_context`` of ``apv_search_dist`` and ``a_pointer_range`` of the arbiters inside a lane hold by construction at the default size. They still check a build that sets fewer contexts with the ``CONTEXTS`` parameter of ``apv_search``, which no test runs.
+   * - Search walk reads
+     - A search lane sends the next read of a walk in the cycle its answer arrives, except where a walk of frame k+1 moves to its next bin row. That row is first clipped to the search circle by an arithmetic step, so the head read of its first bin follows the answer before it by four cycles instead of one (``make unit-search``, scenario ``walk_timing``, which reports these reads apart). The first linking of a run at the largest radii is limited by such chains of dependent reads, so this is where further time could be won.

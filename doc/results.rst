@@ -1,7 +1,7 @@
 Arua-PTV measured results
 =========================
 
-The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again. The linking times were measured again on the RTL of commit c380208, which keeps eight search jobs in flight per lane instead of seven, and ``make measure-linktime`` gave the same figures, linking for linking, on commit 2e87568, which also registers the radii at the edge of each search lane. The number of jobs in flight changes no record (every case matches the model on both), so the fit and link correctness figures stand.
+The four targets of the requirements are measured on the RTL with full-size scenes of 1280 x 1024 pixels. Each scene runs through the top-level testbench, which compares every record with the reference model and keeps the records that the RTL sent. A script then judges those records, or the LINK registers, against the target. Every figure on this page names the make target that produced it. The figures were measured on the RTL of commit 782a5e8, with the four-beat prime block of detection and the run-end geometry of ``apv_tracks``, by the make targets run side by side in one build folder, apart from ``measure-fit-accuracy`` and ``measure-fit-scipy``, which share their case and ran one after the other. The frame distance register of ``apv_tracks`` was changed for timing after these runs. It holds the same value in every cycle as before, which its assertion ``a_distance`` checks in every simulation, so the measurements were not run again. The linking times were measured again on the RTL of commit a73881a, whose store answers reads sooner and whose search lanes chain their reads (Linking time). These changes set only when reads are made, and every case matches the model on that RTL, so the fit and link correctness figures stand without a new run.
 
 Results
 -------
@@ -40,14 +40,14 @@ Results
      - 96.680% of 127,934 links
      - ``measure-link-20``
      - measured
-   * - Linking time, r1 6 and rb 20 pixels
+   * - Linking time, reset radii (r1 6, r2 2.5, rb 20 pixels)
      - at most 400,000 cycles a frame
-     - 331,930 cycles in the longest linking (the first of the run, 8,185 one-point tracks), 155,773 to 157,780 with 8,192 live tracks
+     - 272,684 cycles in the longest linking (the first of the run, 8,185 one-point tracks), 140,304 to 141,885 with 8,192 live tracks
      - ``measure-linktime``
      - met
-   * - Linking time, r1 7.5 and rb 24 pixels
+   * - Linking time, largest radii (r1 7.5, r2 7.5, rb 24 pixels)
      - at most 400,000 cycles a frame
-     - 377,934 cycles in the worst first linking of 65 scenes (8,192 one-point tracks), 365,642 to 377,934 over the scenes, and 171,271 to 175,828 with 8,183 to 8,192 live tracks
+     - 359,701 cycles in the worst first linking of 66 scenes (8,173 one-point tracks), 339,759 to 359,701 over the scenes, and 181,109 to 197,547 with 8,046 to 8,192 live tracks
      - ``measure-linktime``, ``measure-linktime-sweep``
      - met
 
@@ -72,35 +72,36 @@ Make target                Case                                  Run time
 ``measure-fit-scipy``      ``fit_accuracy``                      3 min
 ``measure-link``           ``link_correct_vortex_10``            8 min
 ``measure-link-20``        ``link_correct_vortex_20``            8 min
-``measure-linktime``       ``link_time_rotating``                7.5 min
+``measure-linktime``       ``link_time_rotating``                26 min
                            ``link_time_rotating_max_radii``
                            ``link_time_rotating_max_radii_b``
-                           to ``_e``
+                           to ``_e`` and ``_dense``
 =========================  ====================================  ========
 
-The run times are wall-clock times on an eight-core machine that was running two layouts at the same time, without the testbench build, which adds one to two minutes. ``measure-linktime`` runs its six cases three at a time. Do not run ``measure-fit-accuracy`` and ``measure-fit-scipy`` at once on one build folder, because both write the folder of ``fit_accuracy``.
+The run times are wall-clock times on an eight-core machine that was running two layouts at the same time, without the testbench build, which adds one to two minutes. ``measure-linktime`` runs its seven cases three at a time, and its run time was taken on a machine loaded with a layout, a synthesis and other simulations. Do not run ``measure-fit-accuracy`` and ``measure-fit-scipy`` at once on one build folder, because both write the folder of ``fit_accuracy``.
 
 Conditions
 ----------
 
-The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at about 1,000 frame/s would send it. A frame is 327,680 beats. Each line but the last is followed by 120 idle cycles and the last line by 29,440, because the testbench idles the frame gap in place of the last line's gap, so a frame takes 479,880 cycles, 120 fewer than the 480,000 of 1,000 frame/s at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The cases ``link_time_rotating_max_radii`` and ``link_time_rotating_max_radii_b`` to ``_e`` also set r1 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers).
+The cases are in ``dv/tests/cases/measure``, where the test runner does not pick them up. Every scene is streamed as a sensor at about 1,000 frame/s would send it. A frame is 327,680 beats. Each line but the last is followed by 120 idle cycles and the last line by 29,440, because the testbench idles the frame gap in place of the last line's gap, so a frame takes 479,880 cycles, 120 fewer than the 480,000 of 1,000 frame/s at 480 MHz. The host takes every record at once. The registers hold their reset values apart from the geometry (1280 x 1024, black level 64). The cases ``link_time_rotating_max_radii``, ``link_time_rotating_max_radii_b`` to ``_e`` and ``link_time_rotating_max_radii_dense`` also set r1 and r2 to 7.5 pixels and rb to 24 pixels, the largest values that ``LINK0`` accepts (Arua-PTV interface, Registers). ``link_time_rotating_max_radii_dense`` idles 29,560 cycles after its last line, so that its frame takes 480,000 cycles, and its background is 84 codes where the other scenes have 68.
 
-====================================  ======  ===========================  =======  ========  ==========  =====
-Case                                  Frames  Flow (pixels a frame)        Density  Diameter  Amplitude   Noise
-====================================  ======  ===========================  =======  ========  ==========  =====
-``fit_precision``                     6       uniform, (0.61, 0.37)        0.006    2 to 5    40 to 950   yes
-``fit_accuracy``                      6       uniform, (0.43, 0.29)        0.004    2.5 to 4  50 to 900   none
-``link_correct_vortex_10``            22      Lamb-Oseen, 10 at the peak   0.005    2.5 to 4  150 to 800  yes
-``link_correct_vortex_20``            22      Lamb-Oseen, 20 at the peak   0.005    2.5 to 4  150 to 800  yes
-``link_time_rotating``                8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-``link_time_rotating_max_radii``      8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-``link_time_rotating_max_radii_b``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-``link_time_rotating_max_radii_c``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-``link_time_rotating_max_radii_d``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-``link_time_rotating_max_radii_e``    8       rotation, 0 to 20            0.00625  2.5 to 4  150 to 800  yes
-====================================  ======  ===========================  =======  ========  ==========  =====
+======================================  ======  ==========================  =======  ========  ==========  =====
+Case                                    Frames  Flow (pixels a frame)       Density  Diameter  Amplitude   Noise
+======================================  ======  ==========================  =======  ========  ==========  =====
+``fit_precision``                       6       uniform, (0.61, 0.37)       0.006    2 to 5    40 to 950   yes
+``fit_accuracy``                        6       uniform, (0.43, 0.29)       0.004    2.5 to 4  50 to 900   none
+``link_correct_vortex_10``              22      Lamb-Oseen, 10 at the peak  0.005    2.5 to 4  150 to 800  yes
+``link_correct_vortex_20``              22      Lamb-Oseen, 20 at the peak  0.005    2.5 to 4  150 to 800  yes
+``link_time_rotating``                  8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii``        8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_b``      8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_c``      8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_d``      8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_e``      8       rotation, 0 to 20           0.00625  2.5 to 4  150 to 800  yes
+``link_time_rotating_max_radii_dense``  5       rotation, 0 to 20           8,192    2.5 to 4  150 to 800  yes
+======================================  ======  ==========================  =======  ========  ==========  =====
 
-Density is in particles per pixel and diameter in pixels. Noise means shot and read noise. The rotation is solid-body rotation about the frame centre, and the five ``link_time_rotating_max_radii`` cases differ only in their scene seed. The vortex of ``link_correct_vortex_10`` and ``link_correct_vortex_20`` is centred on the frame and has a core radius of 128 pixels, and the link correctness figure depends on both.
+Density is in particles per pixel, or a count of particles a frame, and diameter in pixels. Noise means shot and read noise. The rotation is solid-body rotation about the frame centre, and the cases ``link_time_rotating_max_radii`` and ``_b`` to ``_e`` differ only in their scene seed. The vortex of ``link_correct_vortex_10`` and ``link_correct_vortex_20`` is centred on the frame and has a core radius of 128 pixels, and the link correctness figure depends on both.
 
 Fit precision
 -------------
@@ -177,37 +178,38 @@ Linking time
 
 With ``+read_link_stats`` the testbench reads ``LINK_CYCLES``, ``LINK_SEARCH``, ``LINK_COAST``, ``LINK_UPDATE`` and ``LINK_TRACKS`` after every EOB record and prints them on a ``LINKSTAT`` line. Every linking is judged, the update pass of the run's first frame and linking 0 included. The script also checks that the three phases add up to no more than ``LINK_CYCLES``, that ``LINK_TRACKS`` equals the model's live tracks at the start of the linking, and that ``LINK_CYCLES`` is no longer than the window seen at the ports. That window runs from the last beat of frame k+2, or from the previous EOB if that is later, to the EOB of linking k at the host.
 
-``make measure-linktime`` runs ``link_time_rotating`` with r1 and rb at their reset values (6 and 20 pixels), and the same condition with both at their largest legal values (7.5 and 24 pixels) on five scene seeds: ``link_time_rotating_max_radii`` on the seed of the first case, and ``link_time_rotating_max_radii_b`` to ``_e`` on seeds ``link_time_turntable_b`` to ``link_time_turntable_e``. Every scene is a full frame of 8,192 particles at 0.00625 particles per pixel in a rotating flow, and r2 stays at 2.5 pixels. The script runs three cases at a time, prints one line per linking and a verdict for each case, and closes with the worst first linking over the five seeds at the largest radii. It fails when any linking of any case is over the limit, and when a case cannot run or its figures cannot be read. For each linking over the limit it also prints whether the batch was late, its late END records and link drops, and the cycles of the next linking.
+``make measure-linktime`` runs ``link_time_rotating`` with r1, r2 and rb at their reset values (6, 2.5 and 20 pixels), and the same condition with all three at their largest legal values (7.5, 7.5 and 24 pixels) on five scene seeds: ``link_time_rotating_max_radii`` on the seed of the first case, and ``link_time_rotating_max_radii_b`` to ``_e`` on seeds ``link_time_turntable_b`` to ``link_time_turntable_e``. Each of these scenes is a full frame of 8,192 particles at 0.00625 particles per pixel in a rotating flow. A seventh case, ``link_time_rotating_max_radii_dense``, runs the largest radii on a denser and noisier scene (below). The script runs three cases at a time, prints one line per linking and a verdict for each case, and closes with the worst first linking over the six cases at the largest radii. It fails when any linking of any case is over the limit, and when a case cannot run or its figures cannot be read. For each linking over the limit it also prints whether the batch was late, its late END records and link drops, and the cycles of the next linking.
 
-At r1 6 and rb 20 pixels the case meets the limit.
+At the reset radii the case meets the limit.
 
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  21,604   0        0          21,602   0            22,000       8,185
-0           331,930  293,515  16,709     21,703   8,185        332,327      326
-1           157,780  119,469  16,652     21,656   8,192        158,162      239
-2           156,597  118,095  16,633     21,866   8,192        156,979      229
-3           157,429  119,103  16,609     21,714   8,192        157,811      205
-4           155,773  117,543  16,599     21,628   8,192        156,155      195
-5           155,805  117,505  16,599     21,698   8,192        156,187      195
+first pass  19,127   0        0          19,125   0            19,523       8,185
+0           272,684  236,743  16,709     19,229   8,185        273,088      326
+1           141,885  106,015  16,652     19,215   8,192        142,267      239
+2           140,996  104,983  16,633     19,377   8,192        141,378      229
+3           141,354  105,479  16,609     19,263   8,192        141,736      205
+4           140,304  104,514  16,599     19,188   8,192        140,686      195
+5           140,423  104,579  16,599     19,242   8,192        140,805      195
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The longest linking is linking 0, the first of the run, with 331,930 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 157,000 cycles. Each search lane holds eight jobs in flight, and the lane maps to 47,894 cells in the flow's synthesis with its area script, under the architecture's limit of 50,000 (Synthesis, Hardened blocks). With seven jobs per lane the same linking took 363,710 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
+The longest linking is linking 0, the first of the run, with 272,684 cycles. All of its 8,185 tracks are one-point tracks, whose search reads about 64 records against about 18 for an established track. Later linkings, with nearly every track established, take about 141,000 cycles. Each search lane holds eight jobs in flight. A walk of a bin list is a chain of dependent store reads, so a lane is limited by the time from one read to the next of the same walk. The lane sends the next read of a walk in the cycle its answer arrives, the store answers a read of a free RAM three cycles after taking it, and the head of the next bin of a row comes with the head before it (Arua-PTV processing, Particle store and Linking). Without these three, on the RTL of commit 4899bf3, the same linking took 331,930 cycles. The coast and end pass includes the counting pass of the slot rule, which runs because the table is nearly full.
 
-At r1 7.5 and rb 24 pixels the first linking of the run is the longest on every seed, and it meets the limit on each.
+At the largest radii the first linking of the run is the longest in every case, and it meets the limit in each.
 
-==================================  ============  ==========  =========================  ===========================
-Case (scene seed)                   First         One-point   Later linkings             Live tracks at their start
-                                    linking       tracks
-==================================  ============  ==========  =========================  ===========================
-``link_time_rotating_max_radii``    372,374       8,185       171,271 to 173,653         8,192
-``link_time_rotating_max_radii_b``  375,679       8,192       172,541 to 175,530         8,192
-``link_time_rotating_max_radii_c``  375,032       8,192       171,955 to 175,164         8,183 to 8,192
-``link_time_rotating_max_radii_d``  373,424       8,192       171,282 to 174,606         8,192
-``link_time_rotating_max_radii_e``  375,488       8,192       172,744 to 175,828         8,192
-==================================  ============  ==========  =========================  ===========================
+=======================================  ============  ==========  =========================  ===========================
+Case (scene seed)                        First         One-point   Later linkings             Live tracks at their start
+                                         linking       tracks
+=======================================  ============  ==========  =========================  ===========================
+``link_time_rotating_max_radii``         343,553       8,185       181,982 to 184,086         8,192
+``link_time_rotating_max_radii_b``       348,221       8,192       184,475 to 185,575         8,192
+``link_time_rotating_max_radii_c``       346,574       8,192       184,220 to 186,214         8,183 to 8,192
+``link_time_rotating_max_radii_d``       346,599       8,192       185,997 to 187,734         8,192
+``link_time_rotating_max_radii_e``       343,147       8,192       183,579 to 185,588         8,192
+``link_time_rotating_max_radii_dense``   356,040       8,192       195,791 to 196,656         8,192
+=======================================  ============  ==========  =========================  ===========================
 
 On the first seed the linking splits as below.
 
@@ -215,45 +217,52 @@ On the first seed the linking splits as below.
 Linking     Cycles   Claim    Coast and  Update   Live tracks  Port window  NEW records
                      rounds   end                 at start
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
-first pass  21,604   0        0          21,602   0            22,000       8,185
-0           372,374  333,963  16,708     21,700   8,185        372,770      325
-1           173,653  135,343  16,647     21,660   8,192        174,035      234
+first pass  19,127   0        0          19,125   0            19,523       8,185
+0           343,553  307,363  16,968     19,219   8,185        343,949      585
+1           183,423  147,219  17,001     19,200   8,192        183,805      588
 ==========  =======  =======  =========  =======  ===========  ===========  ===========
 
-The whole increase over the reset radii is in the claim rounds (333,963 cycles against 293,515 on the same scene), because every track of the first linking is a one-point track and its search circle of 24 pixels covers 44% more area than one of 20 pixels. With nearly every track established, the wider r1 of 7.5 pixels adds about 10% to a linking. The scenes hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those four linkings run with exactly 8,192 one-point tracks.
+The increase over the reset radii is in the claim rounds (307,363 cycles against 236,743 on the same scene). Every track of the first linking is a one-point track. Its search circle of 24 pixels covers 44% more area than one of 20 pixels, and it confirms each of its up to eight near particles by a walk of frame k+2 within r2, and that walk covers a box of 15 pixels at 7.5 pixels against 5 pixels at 2.5, so it reads more bins and records. On the RTL of commit 4899bf3 these first linkings took 437,808 to 452,832 cycles and missed the limit in every case. The scenes of the five seeds hold 8,192 particles a frame as a density, so a frame can hold a few more detected peaks than the store takes. On seeds ``_b`` to ``_e`` frame 0 has 72, 16, 7 and 60 peaks past the cap of 8,192, which are dropped and counted, so those linkings run with exactly 8,192 one-point tracks.
 
-Because the first linking depends on the scene, ``make measure-linktime-sweep`` measures it on many scene seeds at r1 7.5, r2 2.5 and rb 24 pixels (``LINK0`` set to 0x00240A17). For each of two conditions it writes ``SWEEP_SEEDS`` case files (30 by default) into ``$(BUILD)/measure/sweep_cases``. Each is a copy of the template ``link_time_sweep_a`` or ``link_time_sweep_b`` in ``dv/tests/cases/measure`` with only the scene seed replaced, and each case is named after its seed (``link_time_sweep_a_01`` to ``link_time_sweep_a_30``). A case has four frames, which hold the first frame's update pass, linking 0 with its deadline at the close of frame 3, and linking 1. The script runs three simulations at a time and prints the LINKSTAT figures and verdict of every seed as ``measure-linktime`` does. It closes with linking 0 of every seed and the spread of each condition. It fails when linking 0 of any seed exceeds 400,000 cycles or has no LINKSTAT line, when another check of ``measure-linktime`` fails, when a simulation fails or a record differs from the model, and when a seed cannot run. For a seed whose records differ it prints the first differing record. ``make measure`` leaves the sweep out because of its length, which was 41 minutes for 60 simulations::
+``link_time_rotating_max_radii_dense`` places 8,192 particles a frame at least 4 pixels apart (as a count, not a density), on a background 20 codes above black with read noise of 2 codes and shot noise at 0.5 codes an electron, with 120 idle cycles after every line and 29,440 after the frame, so that a frame takes 480,000 cycles. It is the scene of condition C of the sweep below, and its first linking, 356,040 cycles, is the longest of the seven cases.
 
-    make measure-linktime-sweep SWEEP_SEEDS=30 BUILD=build
+Because the first linking depends on the scene, ``make measure-linktime-sweep`` measures it on many scene seeds at r1 7.5, r2 7.5 and rb 24 pixels (``LINK0`` set to 0x00241717). For each of three conditions it writes ``SWEEP_SEEDS`` case files (30 by default) into ``$(BUILD)/measure/sweep_cases``. Each is a copy of the template ``link_time_sweep_a``, ``link_time_sweep_b`` or ``link_time_sweep_c`` in ``dv/tests/cases/measure`` with only the scene seed replaced, and each case is named after its seed (``link_time_sweep_a_01`` and on). A case has four frames, which hold the first frame's update pass, linking 0 with its deadline at the close of frame 3, and linking 1. The script runs three simulations at a time and prints the LINKSTAT figures and verdict of every seed as ``measure-linktime`` does. It closes with linking 0 of every seed and the spread of each condition. It fails when linking 0 of any seed exceeds 400,000 cycles or has no LINKSTAT line, when another check of ``measure-linktime`` fails, when a simulation fails or a record differs from the model, and when a seed cannot run. For a seed whose records differ it prints the first differing record. ``make measure`` leaves the sweep out because of its length, which was 71 minutes for 60 simulations on a machine that was also running a layout::
 
-Both conditions seed a mean of 8,192 particles in the frame (0.00625 particles per pixel), 2.5 to 4 pixels across with amplitudes of 150 to 800 codes, in solid-body rotation about the frame centre at up to 20 pixels a frame. The registers are at reset apart from ``LINK0`` and run, the background is 68 codes against a black level of 64, every line is followed by 120 idle cycles, and the host is always ready.
+    make measure-linktime-sweep SWEEP_SEEDS=20 BUILD=build
+
+Every condition seeds 8,192 particles in the frame, 2.5 to 4 pixels across with amplitudes of 150 to 800 codes, in solid-body rotation about the frame centre at up to 20 pixels a frame. The registers are at reset apart from ``LINK0`` and run, every line is followed by 120 idle cycles, and the host is always ready.
 
 =========  =================================================  ===================================
 Condition  Scene                                              Frame time
 =========  =================================================  ===================================
 A          The scene of ``link_time_rotating_max_radii``,      479,880 cycles (``vblank`` 29,440)
-           particles at least 5 pixels apart, read noise
-           of 1.5 codes and shot noise at 0.5 codes an
-           electron
-B          Particles given as a count of 8,192 a frame, at    480,000 cycles (``vblank`` 29,560)
-           least 4 pixels apart, read noise of 2 codes and
-           no shot noise
+           0.00625 particles per pixel at least 5 pixels
+           apart, background 68 codes, read noise of 1.5
+           codes and shot noise at 0.5 codes an electron
+B          A count of 8,192 particles a frame at least 4      480,000 cycles (``vblank`` 29,560)
+           pixels apart, background 68 codes, read noise
+           of 2 codes and no shot noise
+C          The scene of ``link_time_rotating_max_radii_``     480,000 cycles (``vblank`` 29,560)
+           ``dense``, as B on a background of 84 codes
+           (20 above black) with shot noise at 0.5 codes
+           an electron
 =========  =================================================  ===================================
 
-The testbench idles ``vblank`` cycles in place of the last line's ``hblank``, so condition B sets ``vblank`` to 29,560 to give 120 idle cycles after every line and 29,440 after the frame. The sweep below was run on the RTL of commit 306d931, which keeps eight search jobs in flight per lane.
+The testbench idles ``vblank`` cycles in place of the last line's ``hblank``, so conditions B and C set ``vblank`` to 29,560 to give 120 idle cycles after every line and 29,440 after the frame. The sweep below was run on the RTL of commit a73881a with ``SWEEP_SEEDS=20``.
 
 =========  =====  ==================================  =======  =========  =======  =======  ================
 Condition  Seeds  Worst first linking (seed)          Mean     Standard   Least    Over     One-point tracks
                                                                deviation           400,000
 =========  =====  ==================================  =======  =========  =======  =======  ================
-A          30     377,435 (``link_time_sweep_a_20``)  373,259  2,418      367,533  0        8,111 to 8,192
-B          30     377,934 (``link_time_sweep_b_28``)  373,612  2,875      365,642  0        8,040 to 8,192
-Both       60     377,934 (``link_time_sweep_b_28``)  373,435  2,640      365,642  0        8,040 to 8,192
+A          20     348,227 (``link_time_sweep_a_13``)  344,040  2,701      339,759  0        8,119 to 8,192
+B          20     356,842 (``link_time_sweep_b_19``)  351,272  2,742      344,709  0        8,040 to 8,192
+C          20     359,701 (``link_time_sweep_c_10``)  354,396  2,529      349,770  0        8,146 to 8,192
+All        60     359,701 (``link_time_sweep_c_10``)  349,903  5,095      339,759  0        8,040 to 8,192
 =========  =====  ==================================  =======  =========  =======  =======  ================
 
-Linking 0 met the limit on all 60 seeds, and every record matched the model. The standard deviation is that of the sample (n - 1). The figure follows the number of one-point tracks, which the store caps at 8,192, and the 28 seeds at the cap gave 373,319 to 377,934 cycles. Linking 1, with established tracks, took 172,618 to 182,274 cycles.
+Linking 0 met the limit on all 60 seeds, and every record matched the model. The standard deviation is that of the sample (n - 1). Linking 1, with established tracks, took 181,109 to 197,547 cycles.
 
-With the five seeds of ``make measure-linktime``, the first linking at the largest radii has been measured on 65 scenes, and it took 365,642 to 377,934 cycles. The worst is 22,066 cycles (5.5%) below the specification's limit, and that margin is more than eight standard deviations of the sweep. These figures show the spread over the scenes that were run. They are not a proof that every scene of these conditions stays under the limit.
+With the seven cases of ``make measure-linktime``, the first linking at the largest radii has been measured on 66 scenes, and it took 339,759 to 359,701 cycles. The worst is 40,299 cycles (10.1%) below the specification's limit, and that margin is more than 15 standard deviations of condition C, the slowest. These figures show the spread over the scenes that were run. They are not a proof that every scene of these conditions stays under the limit. On the RTL of commit 4899bf3, before the store and lane change, one seed of each condition took 436,414 (A), 445,138 (B) and 454,432 cycles (C).
 
 False peaks at a wall and a glare band
 --------------------------------------

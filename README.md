@@ -20,9 +20,9 @@ apv_regs: AXI4-Lite, shadow registers, counters, linking time, interrupt
 - Black-level subtraction, saturation flag and 3-row column sums from two line buffers. The last row of a frame is evaluated by a zero row that may overlap the next frame.
 - Four-lane censored CFAR with leading and lagging half-windows, a prime block at each row start taken from the darkest of its first four beats, re-priming after 9 censored cells, edge select and a 3x3 local maximum with a raster tie rule. Results depend only on the pixels, never on stalls.
 - Three-point Gaussian fit in x and y from a log2 table with interpolation, one shared radix-4 divider, and a flagged centroid fallback for saturated and border peaks. The 8,193rd and later peaks of a frame are dropped and counted.
-- A ring of four frame stores with 16x16-pixel bin lists, two open bin rows, walks clipped to the geometry, and read ports that serve frames k+1 and k+2 in the same cycle.
+- A ring of four frame stores with 16x16-pixel bin lists, two open bin rows, walks clipped to the geometry, and read ports that serve frames k+1 and k+2 in the same cycle. A read of a free RAM is answered three cycles after it arrives, and every bin head comes with the head of the next bin of its row.
 - Every detected particle that no track takes starts a one-point track and leaves as NEW in the batch of its own frame, so TRK, NEW and END records of a frame share one batch and every frame's accounting closes in it.
-- Two search lanes with eight jobs in flight each. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
+- Two search lanes with eight jobs in flight each, which send the next read of a walk in the cycle its answer arrives. An established track ranks its candidates by the miss of its constant-acceleration prediction in frame k+2, a one-point track checks its eight nearest particles by their straight continuation. A claim table resolves three order-independent eviction rounds in which an established track always outranks a one-point track.
 - A coast and end pass that ends just enough coasting tracks for every particle to find a track slot, a linking deadline with a late path that still reports every particle, a skip path for long host stalls with a flagged loss of counts, and a stop path that flushes every track.
 - Storage in 73 SRAM macros of the PDK, every macro pin driven from a flop of its own column, and every output of a hardened block sent from a flop, which `make elab` checks. Simulation models of the macros, written to their Liberty pins, let every top-level case run on the macros too.
 - Shadow registers committed at the start of frame, STAT counters, linking time registers and a level interrupt. The C register header is `sw/apv_regs.h`.
@@ -63,13 +63,13 @@ make lint test elab mutants coverage formal
 | Fit against SciPy `curve_fit` | within 1/16 pixel | 25,764 of 25,764 fits, worst 0.0330 pixel | `measure-fit-scipy` |
 | Link correctness, 10 pixels a frame | at least 99% | 99.631% of 132,762 links (99.348% against the ground truth file alone) | `measure-link` |
 | Link correctness, 20 pixels a frame | for information | 96.680% of 127,934 links | `measure-link-20` |
-| Linking time, 8,192 tracks | at most 400,000 cycles, every linking | 331,930 cycles in the worst linking (the first of the run, 8,185 one-point tracks), 155,773 to 157,780 with 8,192 live tracks | `measure-linktime` |
-| Linking time at the largest legal radii (r1 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | the first linking of the run took 365,642 to 377,934 cycles over 65 scenes (five seeds, and 60 seeds in two scene conditions, 8,040 to 8,192 one-point tracks), worst 377,934; 171,271 to 175,828 with 8,183 to 8,192 live tracks | `measure-linktime`, `measure-linktime-sweep` |
+| Linking time, 8,192 tracks, reset radii | at most 400,000 cycles, every linking | 272,684 cycles in the worst linking (the first of the run, 8,185 one-point tracks), 140,304 to 141,885 with 8,192 live tracks | `measure-linktime` |
+| Linking time at the largest legal radii (r1 7.5, r2 7.5, rb 24 pixels) | at most 400,000 cycles, every linking | the first linking of the run took 339,759 to 359,701 cycles over 66 scenes (seven cases, and 60 seeds in three scene conditions, 8,040 to 8,192 one-point tracks), worst 359,701; 181,109 to 197,547 with 8,046 to 8,192 live tracks | `measure-linktime`, `measure-linktime-sweep` |
 | SRAM | under 3,000,000 bits | 2,916,352 macro bits in 73 macros (2,801,729 array bits) | `synth` |
 | Multipliers and dividers | at most 8 and 1 | 5 and 1 | `synth` |
-| Timing at 480 MHz, slow corner | no negative slack | +115.8 ps worst slack with the PDK's macro libraries, before placement | `synth` |
-| Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_detect`, `apv_fit`, `apv_assign`, `apv_tracks` and the search lane routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` stopped in detailed route (+123.3 ps setup, -7.8 ps hold after global route); `apv_search` itself stopped at the start of its flow synthesis, reading the lane as a black box; the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
+| Timing at 480 MHz, slow corner | no negative slack | +22.4 ps worst slack with the PDK's macro libraries, before placement | `synth` |
+| Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_detect`, `apv_fit`, `apv_assign`, `apv_tracks` and the search lane routed on the current RTL with 0 DRC and no negative slack at either corner; `apv_pstore` on the current RTL taken to its floorplan only (an earlier version stopped in detailed route); `apv_search` itself stopped at the start of its flow synthesis, reading the lane as a black box; the top not run | `pnr BLOCK=<unit>`, `pnr-report` |
 
-The block synthesizes to 220,062 standard cells and 39,337 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_detect`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 218,237 standard cells and 38,917 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_detect`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
