@@ -2,32 +2,44 @@
 
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 4
+PNR_JOBS ?= 3
 PNR_BLOCKS := apv_regs apv_ingest apv_detect apv_fit apv_pstore apv_search apv_assign apv_tracks
 PNR_RESULTS := $(PNR_DIR)/results/asap7
+
+# The longest runs start first: the search lane and its unit, then the other large blocks
+PNR_ORDER := apv_search apv_pstore apv_tracks apv_detect apv_fit apv_ingest apv_assign apv_regs
 
 # Blocks hardened inside a unit before the unit itself
 PNR_PARTS_apv_detect :=
 PNR_PARTS_apv_search := apv_search_lane
 
-# Run the flow's own Makefile without this Makefile's command-line variables
-PNR_FLOW := cd $(PNR_DIR) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
+# Detailed route takes the most memory of any stage, up to 21 GB for a block of 56,000 cells, so the
+# large blocks route one at a time and never beside a small one, while the small blocks route beside
+# each other. Every other stage runs freely beside them.
+PNR_LARGE := apv_detect apv_pstore apv_search_lane apv_search apv_tracks apv_top
+pnr_route_lock = flock $(if $(filter $(1),$(PNR_LARGE)),--exclusive,--shared) $(PNR_DIR)/route.lock
+
+# Run the flow's own Makefile without this Makefile's command-line variables, $(1) in front of it
+pnr_flow = cd $(PNR_DIR) && $(1) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
 	-f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
 
 # Time a finished layout at each corner
 PNR_CORNERS = RUN_SCRIPT=$(abspath syn/pnr/apv_pnr_corners.tcl) RUN_LOG_NAME_STEM=apv_corners
 
-# Lay out one block and write its abstract: $(1) config folder, $(2) design, $(3) nickname
+# Lay out one block and write its abstract: $(1) config folder, $(2) design, $(3) nickname. The run
+# goes to the end of global route, then waits for its turn to route (pnr_route_lock).
 define pnr_block
 	@echo "pnr: $(2) on $(PNR_CORES) cores, logs in $(PNR_DIR)/logs/asap7/$(3)"
-	$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(1))/config.mk $(or $(PNR_STEP),finish generate_abstract)
-	$(if $(PNR_STEP),,$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
+	$(call pnr_flow,) DESIGN_CONFIG=$(abspath $(1))/config.mk $(or $(PNR_STEP),grt)
+	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2))) DESIGN_CONFIG=$(abspath $(1))/config.mk finish generate_abstract)
+	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2))) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
 	@# The flow's BLOCKS rule looks for a typical view, and the slow one stands in for it at synthesis
 	@results=$(PNR_RESULTS)/$(3)/base; \
 	  if [ -f $$results/$(2)_WC.lib ]; then cp $$results/$(2)_WC.lib $$results/$(2)_typ.lib; fi
 
 endef
 
-.PHONY: pnr pnr-report pnr-gather
+.PHONY: pnr pnr-report pnr-gather $(addprefix pnr-unit-,$(PNR_BLOCKS))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -46,15 +58,30 @@ else
 	@echo "pnr: stopped at $(PNR_STEP) of $(PNR_PARTS_$(BLOCK)), so $(BLOCK) and the layout report are not run"
 endif
 else
-	@# A block that misses timing still serves as a macro, so only a missing abstract stops the top
+	@# Lay out every block that has no abstract yet, PNR_JOBS of them at once. A block that misses
+	@# timing still serves as a macro, so only a missing abstract stops the top, and the report at the
+	@# end fails on the miss.
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_ORDER)) || true
 	@for block in $(PNR_BLOCKS); do \
-	  lef=$(PNR_RESULTS)/apv_top_$$block/base/$$block.lef; \
-	  test -f $$lef || $(MAKE) --no-print-directory pnr BLOCK=$$block || true; \
-	  test -f $$lef || { echo "pnr: no abstract of $$block"; exit 1; }; \
+	  test -f $(PNR_RESULTS)/apv_top_$$block/base/$$block.lef || { echo "pnr: no abstract of $$block"; exit 1; }; \
 	done
 	$(call pnr_block,syn/pnr,apv_top,apv_top)
 	$(PYTHON) syn/pnr/apv_pnr_report.py --work $(PNR_DIR) $(PNR_REPORTED) apv_top
 endif
+
+# One unit with its parts, its output in a log file of its own
+$(addprefix pnr-unit-,$(PNR_BLOCKS)): pnr-unit-%:
+	@mkdir -p $(PNR_DIR)
+	@if [ -f $(PNR_RESULTS)/apv_top_$*/base/$*.lef ]; then \
+	  echo "pnr: $* has an abstract, not laid out again"; \
+	else \
+	  echo "pnr: $* started, output in $(PNR_DIR)/$*.log"; \
+	  if $(MAKE) --no-print-directory pnr BLOCK=$* > $(PNR_DIR)/$*.log 2>&1; then \
+	    echo "pnr: $* passed"; \
+	  else \
+	    echo "pnr: $* failed, see $(PNR_DIR)/$*.log"; tail -n 5 $(PNR_DIR)/$*.log; exit 1; \
+	  fi; \
+	fi
 
 PNR_REPORTED = $(foreach block,$(PNR_BLOCKS),$(foreach part,$(PNR_PARTS_$(block)),apv_top_$(block)_$(part)) apv_top_$(block))
 
