@@ -2,6 +2,7 @@
 
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 4
+PNR_ROUTE_CORES ?= $(PNR_CORES)
 PNR_JOBS ?= 3
 PNR_BLOCKS := apv_regs apv_ingest apv_detect apv_fit apv_pstore apv_search apv_assign apv_tracks
 PNR_RESULTS := $(PNR_DIR)/results/asap7
@@ -19,9 +20,10 @@ PNR_PARTS_apv_search := apv_search_lane
 PNR_LARGE := apv_detect apv_pstore apv_search_lane apv_search apv_tracks apv_top
 pnr_route_lock = flock $(if $(filter $(1),$(PNR_LARGE)),--exclusive,--shared) $(PNR_DIR)/route.lock
 
-# Run the flow's own Makefile without this Makefile's command-line variables, $(1) in front of it
+# Run the flow's own Makefile without this Makefile's command-line variables, $(1) in front of it,
+# on $(2) threads
 pnr_flow = cd $(PNR_DIR) && $(1) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory \
-	-f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES)
+	-f $(FLOW_HOME)/Makefile WORK_HOME=$(PNR_DIR) NUM_CORES=$(or $(2),$(PNR_CORES))
 
 # Time a finished layout at each corner
 PNR_CORNERS = RUN_SCRIPT=$(abspath syn/pnr/apv_pnr_corners.tcl) RUN_LOG_NAME_STEM=apv_corners
@@ -31,7 +33,7 @@ PNR_CORNERS = RUN_SCRIPT=$(abspath syn/pnr/apv_pnr_corners.tcl) RUN_LOG_NAME_STE
 define pnr_block
 	@echo "pnr: $(2) on $(PNR_CORES) cores, logs in $(PNR_DIR)/logs/asap7/$(3)"
 	$(call pnr_flow,) DESIGN_CONFIG=$(abspath $(1))/config.mk $(or $(PNR_STEP),grt)
-	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2))) DESIGN_CONFIG=$(abspath $(1))/config.mk finish generate_abstract)
+	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2)),$(PNR_ROUTE_CORES)) DESIGN_CONFIG=$(abspath $(1))/config.mk finish generate_abstract)
 	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2))) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
 	@# The flow's BLOCKS rule looks for a typical view, and the slow one stands in for it at synthesis
 	@results=$(PNR_RESULTS)/$(3)/base; \
