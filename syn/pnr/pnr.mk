@@ -14,11 +14,24 @@ PNR_ORDER := apv_search apv_pstore apv_tracks apv_detect apv_fit apv_ingest apv_
 PNR_PARTS_apv_detect :=
 PNR_PARTS_apv_search := apv_search_lane
 
-# Detailed route takes the most memory of any stage, up to 21 GB for a block of 56,000 cells, so the
-# large blocks route one at a time and never beside a small one, while the small blocks route beside
-# each other. Every other stage runs freely beside them.
-PNR_LARGE := apv_detect apv_pstore apv_search_lane apv_search apv_tracks apv_top
-pnr_route_lock = flock $(if $(filter $(1),$(PNR_LARGE)),--exclusive,--shared) $(PNR_DIR)/route.lock
+# Detailed route takes the most memory of any stage, so each detailed route, and the timing of
+# the routed block after it, waits until its memory fits beside the routes already running
+# (apv_route_slot.sh), within PNR_ROUTE_GB of the machine's memory. The figures below are the peak
+# memory in GB that the flow logged for each detailed route (syn/pnr/README.rst, Layout, Results),
+# rounded up. A block without a figure, and any block larger than the budget, routes alone.
+# Every other stage runs freely beside them and stays under 2.5 GB.
+PNR_ROUTE_GB ?= 20
+PNR_ROUTE_NEED_apv_regs := 3
+PNR_ROUTE_NEED_apv_ingest := 4
+PNR_ROUTE_NEED_apv_fit := 5
+PNR_ROUTE_NEED_apv_assign := 4
+PNR_ROUTE_NEED_apv_detect := 14
+PNR_ROUTE_NEED_apv_search_lane := 16
+PNR_ROUTE_NEED_apv_pstore := 16
+PNR_ROUTE_NEED_apv_tracks := 21
+PNR_ROUTE_NEED_CORNERS := 3
+pnr_route_lock = bash $(abspath syn/pnr/apv_route_slot.sh) $(PNR_DIR)/route.ledger $(PNR_ROUTE_GB) \
+	$(or $(2),$(PNR_ROUTE_NEED_$(1)),$(PNR_ROUTE_GB)) $(1)
 
 # Run the flow's own Makefile without this Makefile's command-line variables, $(1) in front of it,
 # on $(2) threads
@@ -29,12 +42,12 @@ pnr_flow = cd $(PNR_DIR) && $(1) env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --
 PNR_CORNERS = RUN_SCRIPT=$(abspath syn/pnr/apv_pnr_corners.tcl) RUN_LOG_NAME_STEM=apv_corners
 
 # Lay out one block and write its abstract: $(1) config folder, $(2) design, $(3) nickname. The run
-# goes to the end of global route, then waits for its turn to route (pnr_route_lock).
+# goes to the end of global route, then waits for memory to route (pnr_route_lock).
 define pnr_block
 	@echo "pnr: $(2) on $(PNR_CORES) cores, logs in $(PNR_DIR)/logs/asap7/$(3)"
 	$(call pnr_flow,) DESIGN_CONFIG=$(abspath $(1))/config.mk $(or $(PNR_STEP),grt)
 	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2)),$(PNR_ROUTE_CORES)) DESIGN_CONFIG=$(abspath $(1))/config.mk finish generate_abstract)
-	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2))) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
+	$(if $(PNR_STEP),,$(call pnr_flow,$(call pnr_route_lock,$(2),$(PNR_ROUTE_NEED_CORNERS))) DESIGN_CONFIG=$(abspath $(1))/config.mk run $(PNR_CORNERS))
 	@# The flow's BLOCKS rule looks for a typical view, and the slow one stands in for it at synthesis
 	@results=$(PNR_RESULTS)/$(3)/base; \
 	  if [ -f $$results/$(2)_WC.lib ]; then cp $$results/$(2)_WC.lib $$results/$(2)_typ.lib; fi
