@@ -15,11 +15,15 @@ Missed targets and checks not run
    * - Timing at 480 MHz
      - ``make synth`` meets 480 MHz at the slow corner on the current RTL, with a worst slack of +22.4 ps before placement and wires, on the path from the frame register of the ``apv_tracks`` sequencer to its linking figure counters. The same logic gave +115.8 ps, +73.0 ps, +116.9 ps, +5.7 ps and +168.3 ps in earlier runs, as ABC mapped it differently, so this path has little margin in synthesis. It had no negative slack in the layout of ``apv_tracks``. Timing after placement, clock tree and routing has been seen only for the units that were laid out (below), so the block as a whole is not signed off.
    * - Layout (``make pnr``)
-     - Not finished for every block, so the block has no release layout. The state of each block, with the commit laid out (Layout, Results):
+     - ``make pnr`` does not pass. One run of it on 26525f8 (``make pnr BUILD=<folder> PNR_CORES=4 PNR_ROUTE_CORES=6 PNR_JOBS=8``, every block synthesized and laid out from scratch, with ``apv_pstore`` and ``apv_tracks`` taken on by hand with ``PNR_ROUTE_CORES=8`` after their global route) gave:
 
-       - ``apv_regs`` (e307865), ``apv_ingest`` (ac22b3d, the same RTL with hold repaired to a 10 ps margin), ``apv_detect`` (dc92796), ``apv_fit`` (e307865), ``apv_assign`` (32023d1), ``apv_tracks`` (44cb774) and the search lane (a73881a) are routed with no DRC violation and no negative slack at either corner, each on the RTL of main. The routed netlists of ``apv_regs``, ``apv_detect``, ``apv_fit`` and ``apv_assign`` pass their unit testbenches (``make gls-routed``). Those of ``apv_tracks`` and the search lane have not been simulated, and ``make gls-routed`` has no setting for the lane. ``apv_ingest`` has +2.9 ps of hold at the fast corner.
-       - ``apv_pstore`` (2e2470d) has a die sized to its macros, with the macros in facing columns. After global route the worst setup slack was +123.3 ps and the worst hold -7.8 ps, with 1,733 hold buffers. The first iteration of detailed route took 50 minutes on 6 threads at a peak of 15.2 GB and left 14,786 violations, most on M2, and the run was stopped at the end of its session. A hold margin of 10 ps is set for the next run but was not laid out. Its RTL has changed since (a73881a: reads offered to the RAM arbiters in the cycle they arrive, and the pair head). The current RTL maps to 39,782 cells in the flow and has +257.4 ps of setup slack at its floorplan, and it has not been laid out further.
-       - ``apv_search`` stopped at the start of its own flow synthesis: reading the lane as a black box, Yosys reported that ``apv_search_lane`` in ``g_lane[1].u_lane`` has no parameter named ``port`` (a generate loop variable of the lane), and the cause was not investigated. The top has not been run, because it reads the abstracts of every block.
+       - ``apv_regs``, ``apv_ingest``, ``apv_assign``, ``apv_fit``, ``apv_detect`` and the search lane: routed, 0 DRC, no negative slack at either corner (Layout, Results).
+       - ``apv_pstore``: routed with 0 DRC, but WC setup -14.1 ps (-212.9 ps in all) and BC hold -14.6 ps (-1,210.8 ps in all). After global route it had +4.8 ps of setup, on paths from ``i_req`` through the RAM arbiters to the pin flops of the head RAMs of slot 3, and +8.6 ps of hold against the 10 ps margin asked. Not mended.
+       - ``apv_search``: its flow synthesis now passes and its floorplan had +253.7 ps, but global route stopped with congestion (GRT-0116, 93,994 overflow on M2 and 49,066 on M3). Not investigated.
+       - ``apv_tracks``: after global route +36.3 ps setup and +22.6 ps hold; its detailed route ran, but the run ended before its corner report, so it has no result.
+       - ``apv_top``: not run, because ``apv_search``, ``apv_pstore`` and ``apv_tracks`` have no passing abstract. Its synthesis and floorplan were tried on floorplan-stage abstracts of every block (passed, +790.8 ps at the floorplan, die 733 um square); that is not a layout.
+
+       Detailed routes need 3 to 21 GB each and only one large one fits in 24 GB at a time, so a full ``make pnr`` takes longer than one session; the large routes ran one after another.
    * - CI run time
      - ``.ci/run`` took 34.9 minutes on a clean clone of beeff4f (the RTL of main) with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of the search lane on 7 threads at the same time. On an otherwise idle machine its make step took 680 s (78a330f, before the search lane changes). Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
