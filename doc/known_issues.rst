@@ -19,7 +19,7 @@ Missed targets and checks not run
 
        - ``apv_regs``, ``apv_ingest``, ``apv_assign``, ``apv_fit``, ``apv_detect`` and the search lane: routed, 0 DRC, no negative slack at either corner (Layout, Results).
        - ``apv_pstore``: routed with 0 DRC, but WC setup -14.1 ps (-212.9 ps in all) and BC hold -14.6 ps (-1,210.8 ps in all). After global route it had +4.8 ps of setup, on paths from ``i_req`` through the RAM arbiters to the pin flops of the head RAMs of slot 3, and +8.6 ps of hold against the 10 ps margin asked. Not mended.
-       - ``apv_search``: its flow synthesis now passes and its floorplan had +253.7 ps, but global route stopped with congestion (GRT-0116, 93,994 overflow on M2 and 49,066 on M3). Not investigated.
+       - ``apv_search``: its flow synthesis now passes (a separate trial on a floorplan-stage abstract of the lane had +253.7 ps at the floorplan), but global route stopped with congestion (GRT-0116, 93,994 overflow on M2 and 49,066 on M3). Not investigated.
        - ``apv_tracks``: after global route +36.3 ps setup and +22.6 ps hold; its detailed route ran, but the run ended before its corner report, so it has no result.
        - ``apv_top``: not run, because ``apv_search``, ``apv_pstore`` and ``apv_tracks`` have no passing abstract. Its synthesis and floorplan were tried on floorplan-stage abstracts of every block (passed, +790.8 ps at the floorplan, die 733 um square); that is not a layout.
 

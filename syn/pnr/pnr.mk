@@ -18,7 +18,8 @@ PNR_PARTS_apv_search := apv_search_lane
 # the routed block after it, waits until its memory fits beside the routes already running
 # (apv_route_slot.sh), within PNR_ROUTE_GB of the machine's memory. The figures below are the peak
 # memory in GB that detailed route logged for each block on 4 to 6 threads (DRT-0267 and the
-# flow's stage peaks), rounded up. A block without a figure, and any block larger than the budget, routes alone.
+# flow's stage peaks), rounded up. A block without a figure, and any block larger than the budget,
+# routes alone.
 # Every other stage runs freely beside them and stays under 2.5 GB.
 PNR_ROUTE_GB ?= 20
 PNR_ROUTE_NEED_apv_regs := 3

@@ -70,6 +70,6 @@ make lint test elab mutants coverage formal
 | Timing at 480 MHz, slow corner | no negative slack | +22.4 ps worst slack with the PDK's macro libraries, before placement | `synth` |
 | Layout | routed, no DRC, no negative slack | missed: `apv_regs`, `apv_ingest`, `apv_assign`, `apv_fit`, `apv_detect` and the search lane routed with 0 DRC and no negative slack at either corner (26525f8); `apv_pstore` routed with 0 DRC but -14.1 ps WC setup and -14.6 ps BC hold; `apv_search` stopped in global route (congestion); `apv_tracks` has no result; the top not run | `pnr` |
 
-The block synthesizes to 218,237 standard cells and 38,917 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs`, `apv_detect`, `apv_fit` and `apv_assign` pass their unit testbenches (`make gls-routed`). See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
+The block synthesizes to 218,237 standard cells and 38,917 flops (`make synth` on the current RTL), and the synthesis rows above are from that run. Every hardened block is at most 50,000 cells in the layout flow's synthesis, the architecture's limit, and `syn/README.rst` lists each. The synthesized netlist of 8e0b72f passes `vortex_small` and `reset_mid_frame` against the model and leaves reset from X with every control output known (`make gls`, outside CI, with the limits stated in `dv/gls/README.rst`). The routed netlists of `apv_regs` and `apv_fit` (e307865), `apv_detect` (dc92796) and `apv_assign` (32023d1) passed their unit testbenches (`make gls-routed`); the layouts of 26525f8, with the new power grid, have not been simulated at gate level. See `doc/known_issues.rst` for the layout that is not finished and for the other open items.
 
 The Python scripts need NumPy and PyYAML, the fit check SciPy, and the tests pytest, all from PyPI.
