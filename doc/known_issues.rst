@@ -30,6 +30,14 @@ Missed targets and checks not run
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time at the largest radii
      - ``make measure-linktime`` and ``make measure-linktime-sweep`` meet the specification's limit of 400,000 cycles at r1, r2 and rb at their largest legal values (7.5, 7.5 and 24 pixels), where the first linking of a run is the longest (Arua-PTV measured results, Linking time). Over 66 scenes, the seven cases of ``make measure-linktime`` and 60 seeds in three scene conditions, it took 339,759 to 359,701 cycles, the worst 40,299 cycles below the limit. That figure is the worst of the scenes that were run and no proof for every scene. The same scenes missed the limit by up to 54,432 cycles on the RTL before the store answered reads sooner and the search lanes chained their reads.
+
+Behaviour to be aware of
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Item
      - Reason
    * - Counts lost after a very long host stall
