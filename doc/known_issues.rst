@@ -25,7 +25,7 @@ Missed targets and checks not run
 
        Detailed routes need 3 to 21 GB each and only one large one fits in 24 GB at a time, so a full ``make pnr`` takes longer than one session; the large routes ran one after another.
    * - CI run time
-     - ``.ci/run`` took 34.9 minutes on a clean clone of beeff4f (the RTL of main) with an empty environment, against a budget of 40 minutes, on an 8-core machine that was running the detailed route of the search lane on 7 threads at the same time. On an otherwise idle machine its make step took 680 s (78a330f, before the search lane changes). Its ``make mutants`` ran 48 rows (44 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.2% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine, and an earlier run beside four layouts, a soak and two link measurements took 30.0 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
+     - ``.ci/run`` took 18.1 minutes (1,083 s, its make step 1,070 s) on a clean clone of 355e37f, whose RTL is that of main, with an empty environment, against a budget of 40 minutes, on an 8-core machine that ran nothing else. It passed 76 cases on each of the behavioural, macro and coverage builds. Its ``make mutants`` ran 56 rows (52 killed, 3 proved equivalent, 1 waived), and ``make coverage`` gave 98.8% of lines and 99.3% of branches with all 27 cover points. CI runs the targets side by side as ``make -k -j$(nproc)``, so its run time grows quickly on a loaded machine: an earlier run on beeff4f beside the detailed route of the search lane on 7 threads took 34.9 minutes. The formal proof of ``apv_assign`` has a wall-clock limit of 30 minutes for that reason, and a proof that reaches it fails.
    * - Register rules at the top level
      - The top-level testbench does not reach counter saturation or the ``LINK`` figures at 0xFFFFFFFF and cannot see the cycle of an event. ``make unit-regs`` checks these rules at the ports of ``apv_regs``: saturation, an event or a finished linking in the cycle of ``STAT_CLEAR``, an event in the cycle of the clearing write of its status bit and a counter read in the cycle of its event. It brings the counters near 0xFFFFFFFF by forcing the counter register of ``apv_regs``, because 2^32 events do not fit in a test. It maps the event port to the counters by the names of its fields, which the specification does not describe, and accepts ``STAT_TRACKS`` with the live count of the read's cycle or of the cycle before. At the top, ``o_irq`` is checked against ``IRQ_STATUS`` at every read of it, against ``IRQ_ENABLE`` every cycle and against the causes that the records prove (batch done, drop, late, accounting lost). The input-error cause has no record and is checked there only through reads of ``IRQ_STATUS`` and the comparison at the end of a case.
    * - Linking time at the largest radii
