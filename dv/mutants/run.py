@@ -233,10 +233,10 @@ def prove(folder, row, timeout):
             result = subprocess.run([*tool, config.name], cwd=proof, stdout=log,
                                     stderr=subprocess.STDOUT, timeout=timeout,
                                     env=own_slot_env())
-            passed = result.returncode == 0
+            outcome = "passed" if result.returncode == 0 else "failed"
         except subprocess.TimeoutExpired:
-            passed = False
-    return f"{tool[0]} {config.name}", passed
+            outcome = "timeout"
+    return f"{tool[0]} {config.name}", outcome
 
 
 def prune(folder):
@@ -284,9 +284,13 @@ def run_row(row, work, timeout, proof_timeout):
         proof = prove(folder, row, proof_timeout)
         seconds += time.monotonic() - start
         if proof:
-            name, passed = proof
-            result, how = ("equivalent", f"{name} passed") if passed else \
-                ("survived", f"{name} FAILED, see {folder / 'proof' / 'proof.log'}")
+            name, outcome = proof
+            log = folder / "proof" / "proof.log"
+            result, how = {
+                "passed": ("equivalent", f"{name} passed"),
+                "failed": ("survived", f"{name} FAILED, see {log}"),
+                "timeout": ("timeout", f"{name} over {proof_timeout} s, see {log}"),
+            }[outcome]
     prune(folder)
     return row, result, how, seconds, moved
 

@@ -8,7 +8,11 @@
 mode prove
 
 [engines]
-abc pdr
+# sby always asks pdr for its anytime schedule (-l), which gives each output a time budget and
+# retries the ones that run out, so the proof's course depends on machine load: it took 121 s
+# in one CI run and did not end in 30 minutes in the next. A second -l toggles the schedule
+# off, and the proof then takes the same steps on every run (about 90 s here).
+abc pdr -l
 
 [script]
 read_slang -D SYNTHESIS --top apv_fit_div gold_pkg.sv gold_div.sv
