@@ -8,10 +8,9 @@
 mode prove
 
 [engines]
-# sby always asks pdr for its anytime schedule (-l), which gives each output a time budget and
-# retries the ones that run out, so the proof's course depends on machine load: it took 121 s
-# in one CI run and did not end in 30 minutes in the next. A second -l toggles the schedule
-# off, and the proof then takes the same steps on every run (about 90 s here).
+# sby always runs pdr with its anytime schedule (-l), whose time budget per output makes the
+# proof's course depend on machine load. A second -l toggles that schedule off, so the proof
+# takes the same steps on every run.
 abc pdr -l
 
 [script]
